@@ -1,0 +1,801 @@
+Nagoya-BF interface specification
+=================================
+
+Nagoya-BF writes 64 channels of 14-bit echo samples into a ring of SRAM, reads
+every channel back at up to four dynamically focused delays, interpolates to
+1/16 sample, weights and sums the channels and streams the beam samples out.
+The delays come from compressed tables that the block fetches over AXI4 for
+every line. This document specifies everything that can be seen at the ports
+and registers. A reference model written from it must be bit-exact to the RTL
+on every line that carries no flag.
+
+Sizes and constants
+-------------------
+
+The RTL is parameterized by channel count ``NCH`` and beam count ``NBEAM``.
+The product sizes are the defaults. Reduced sizes from the same source are
+used for layout and for fast tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``NCH``
+     - 64
+     - channels
+   * - ``NBEAM``
+     - 4
+     - beam lanes per channel (1, 2 or 4 in use per line)
+   * - ``RING``
+     - 512
+     - samples kept per channel (256 pairs)
+   * - ``LAG``
+     - 504
+     - sample periods from an echo sample to the computation of its output
+   * - ``GAP``
+     - 16
+     - minimum sample periods between the last output of a line and the first
+       output of the next
+   * - ``TAU_MAX``
+     - 7695
+     - largest legal delay in sixteenths of a sample (480 15/16 samples)
+   * - ``MAX_LEN``
+     - 16384
+     - longest line in output samples
+   * - ``MAX_SEGS``
+     - 512
+     - segment boundaries per beam
+   * - ``MAX_WORDS``
+     - 4900
+     - largest table in 64-bit words
+
+Clock, reset and the sample period
+----------------------------------
+
+The block has one clock ``clk_i`` at 96 MHz and one asynchronous active-low
+reset ``rst_ni``. The release of ``rst_ni`` is synchronized inside the block,
+so the internal reset ends on the second rising edge of ``clk_i`` after
+``rst_ni`` rises. Reset clears every control register, every queue and the
+register file to the values given below. Because there is one clock domain, a
+reset always resets the whole block. While the internal reset is asserted:
+
+- ``m_axi_arvalid_o`` and ``m_axi_rready_o`` are low, so no read is issued or
+  accepted,
+- ``m_axis_tvalid_o`` is low,
+- ``pready_o`` is low, so an APB access started during or right after reset is
+  held in wait states until the internal reset ends and then completes
+  normally,
+- ADC words and triggers are ignored, and ``irq_o`` is low.
+
+The AXI slave must be reset together with the block. Read data of a burst
+issued before the reset is never accepted after it.
+
+Clearing ``CTRL.ENABLE`` stops the counting of triggers at once. The ingest
+stays locked until every line in flight has ended and every beat has left the
+block, and then unlocks. Setting ``ENABLE`` again starts a new phase lock.
+
+A sample period is two clock cycles. The ADC presents each channel's sample
+with its valid high for one cycle every other cycle. After ``CTRL.ENABLE`` is
+set, the ingest watches the valids of the software-enabled channels for 8
+sample periods (16 cycles). It counts the valids seen in even cycles and in
+odd cycles of that window and locks the sample phase to the parity with more
+valids (even on a tie). The cycle of that parity is phase 0 of every sample
+period and the next cycle is phase 1. ``STATUS.LOCKED`` is then set and stays
+set until the block is disabled. A channel whose valid later arrives in
+phase 1 is a misaligned channel. It cannot move the phase, so one faulty
+channel never excludes the healthy ones.
+
+The sample periods after locking are numbered by the write index ``p``,
+starting at 0 with the first locked phase 0. The write index is 16 bits wide
+and wraps. All line timing below is in write indices.
+
+ADC interface
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``adc_data_i``
+     - in
+     - ``NCH`` x 16
+     - channel ``c`` in bits ``16c+15:16c``. Bits 13:0 are the two's
+       complement sample, bit 14 is the ADC over-range bit, bit 15 is unused
+   * - ``adc_valid_i``
+     - in
+     - ``NCH``
+     - per-channel valid, high in phase 0 of each sample period
+
+The ingest checks each channel in every sample period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in sample period ``p``
+     - Sample written
+     - Event
+   * - valid high in phase 0 and low in phase 1
+     - the sample
+     - none
+   * - valid low in phase 0, or high in phase 1
+     - zero
+     - misaligned
+   * - sample equals -8192 or 8191, or over-range set (with correct valid)
+     - the sample unchanged
+     - saturated
+   * - the stuck run reaches ``STUCK_RUN``
+     - the sample unchanged
+     - stuck
+
+The stuck run of a channel counts consecutive written samples equal to the one
+before. It restarts at zero on any change of value, on a misaligned sample and
+on any saturated sample, so a channel clipped at the skin line is never taken
+for a dead element. A channel is stuck in every sample period in which its run
+is at least ``STUCK_RUN`` (the register value, 0 disables the check). Channels
+disabled in ``CH_ENABLE`` are written and checked like the others.
+
+Triggers
+--------
+
+``trig_i`` is a pulse of at least one cycle. A rising level seen in either
+cycle of sample period ``p`` is a trigger at write index ``w0 = p``, the index
+of the first echo sample of the line. Two pulses within one sample period
+count as one trigger. A trigger is counted only while the block is enabled,
+locked and a frame is active (see frames below). Triggers at other times are
+ignored and produce nothing.
+
+Lines
+-----
+
+Line timing
+~~~~~~~~~~~
+
+A line triggered at ``w0`` with length ``L`` produces output indices
+``n = 0 .. L-1``. Output ``n`` is computed in the sample period with write
+index ``w0 + n + LAG``. The line's swap falls at ``w0 + LAG - GAP``. At the
+swap the line's table, lane parameters, coefficient bank, channel enable mask
+and output shift become active, and the lanes preload their sample windows.
+
+A trigger at ``w1`` that comes before ``w0 + L + GAP`` aborts the running line.
+Its length becomes ``L' = w1 - w0 - GAP`` and it carries the ``ABORTED`` flag.
+When ``L'`` is zero or less the line is empty. An empty line never swaps, its
+table fetch is cancelled if it has one, and it produces exactly one
+end-of-line beat with flags ``ABORTED`` and ``EMPTY``. The same rule applies
+to a line that has not reached its swap yet, so any number of triggers in
+consecutive sample periods give that many empty lines and then one real line.
+
+Every trigger produces exactly one end-of-line beat. End-of-line beats come
+out in trigger order, and a line retired by the watchdog takes its place in
+that order as if it had been triggered at the moment of retirement. The
+end-of-line beat of a line follows its last data beat and comes before the
+first data beat of any later line.
+
+Delays
+~~~~~~
+
+A delay ``tau`` is unsigned, in sixteenths of a sample, 13 bits wide and legal
+from 0 to ``TAU_MAX``. Channel ``c`` of beam ``b`` uses, for output ``n``, the
+taps at write indices ``k-1, k, k+1, k+2`` with ``k = w0 + n + floor(tau/16)``,
+and the interpolation phase ``tau mod 16``. A delay therefore selects a later
+echo sample as it grows. The ring keeps 512 samples, the newest tap must have
+been written and read before the output is computed, and the oldest tap must
+still be in the ring, which gives the legal range above.
+
+The delay of each lane follows a stair-step rule. Beam ``b`` of a table has
+``S`` segments (0 to 512) with boundaries ``B[0] < B[1] < ... < B[S-1]``, each
+in 1 to 16383, and one 2-bit code per channel and segment. The delay for
+output ``n`` is
+
+- ``tau(0) = tau0``, the lane's initial delay,
+- ``tau(n) = clamp(tau(n-1) + d)`` if ``n = B[s]`` for some segment ``s``,
+  otherwise ``tau(n) = tau(n-1)``,
+
+where ``d`` is ``0``, ``+u``, ``+2u`` for codes 0, 1 and 2 and direction 0,
+and ``0``, ``-u``, ``-2u`` for direction 1, with ``u`` the lane's approximation
+unit (1 to 4). Code 3 is invalid. ``clamp`` limits the result to 0 ..
+``TAU_MAX``. A clamp on any lane of the line's aperture and beams sets the
+line flag ``DELAY_CLAMPED``. Two boundaries may fall on consecutive output
+indices. Boundaries at or past the line's length have no effect.
+
+Because ``u`` is at most 4, ``floor(tau/16)`` changes by at most 1 between two
+consecutive output indices, so the read position advances by 0, 1 or 2 samples
+per output.
+
+Interpolation
+~~~~~~~~~~~~~
+
+The coefficient bank holds ``h[phase][t]`` for 16 phases and taps ``t = 0..3``
+(taps ``k-1, k, k+1, k+2``). A coefficient is a 14-bit two's complement number
+in units of 1/4096. For each active lane and output,
+
+- ``acc = sum over t of h[phase][t] * x[t]`` (exact),
+- ``y = (acc + 2048) >>> 12`` (round half up, arithmetic shift),
+- ``y`` is saturated to -16384 .. 16383, one bit above the ADC full scale. A
+  saturation on an included lane sets the beat flag ``SAT`` and the line flag
+  ``OUTPUT_SAT``,
+- ``a = (y * w + 64) >>> 7``, where ``w`` is the lane's 12-bit unsigned
+  apodization weight in units of 1/2048. ``a`` is in units of 1/16 ADC LSB and
+  fits 20 bits signed.
+
+The reset value of the bank is the identity filter (``h[p][1] = 4096`` and all
+other taps 0 for every phase), which uses the nearest earlier sample.
+
+Aperture and gain
+~~~~~~~~~~~~~~~~~
+
+A line's aperture is ``WIDTH`` contiguous channels from ``FIRST`` (``WIDTH``
+even, 16 to ``NCH``, ``FIRST + WIDTH <= NCH``). For output ``n`` of beam ``b``,
+channel ``c`` is
+
+- active when it is inside the aperture and ``n >= start``, its
+  dynamic-aperture start sample,
+- included when it is active and not excluded.
+
+A channel is excluded for a whole line when it is disabled in ``CH_ENABLE`` or
+was found stuck or misaligned between the previous swap and this line's swap.
+The health mask is sampled at the swap: with swaps at write indices ``s0 <
+s1``, the line swapping at ``s1`` excludes the channels with a stuck or
+misaligned event at a write index from ``s0`` to ``s1 - 1`` (from the lock for
+the first swap). Every swap counts, also that of an invalid line. Saturation alone never excludes a
+channel. With ``NA`` active and ``NI`` included channels, and ``S`` the exact
+sum of ``a`` over the included channels,
+
+- ``NA = 0``: the beam sample is 0 and no flag is set,
+- ``NA > 0`` and ``NI = 0``: the beam sample is 0 and the beat flag ``NOCH``
+  and line flag ``NO_CHANNELS`` are set,
+- otherwise ``g = NA * R[NI]`` with ``R[k] = floor(65536 / k + 1/2)`` and the
+  beam sample is ``(S * g + 2^(19+sh)) >>> (20 + sh)`` saturated to 16 bits
+  signed, where ``sh`` is the line's ``OUT_SHIFT``. Saturation sets ``SAT``
+  and ``OUTPUT_SAT``.
+
+Beam lanes at or above the line's beam count give 0 and no flags.
+
+Frames and tables
+-----------------
+
+Frames
+~~~~~~
+
+Software writes a frame into the shadow registers ``FRAME_BASE``,
+``FRAME_STRIDE``, ``FRAME_LINES``, ``FRAME_MODE`` and ``FRAME_LENGTH`` and sets
+``CTRL.COMMIT``. The commit copies them into the active frame, sets the next
+table index ``j`` to 0 and makes the frame active. Table ``j`` lies at
+``FRAME_BASE + j * FRAME_STRIDE``. After line ``FRAME_LINES - 1`` the frame
+starts again at table 0. ``CTRL.STOP`` makes the frame inactive.
+
+Each line takes its settings and its table index from the active frame at the
+earlier of its trigger and the start of its table fetch, and every line
+consumes one table index. A commit or stop discards the table of a line that
+has not been triggered yet (its fetch is cancelled), so the first line
+triggered after a commit always gets table 0 of the new frame. Lines already
+triggered keep their settings. A commit and a fetch start in the same cycle
+resolve as commit first: the fetch starts one cycle later for table 0 of the
+new frame.
+
+Table fetch
+~~~~~~~~~~~
+
+One table is pending at a time. It belongs to the oldest line that has not
+swapped and has not had its table given up. Its fetch starts when the previous
+pending table is activated at its swap, rejected, cancelled or discarded, or
+when its line is retired. The fetch reads the table with AXI4 INCR bursts of
+64-bit beats. The first burst ends at the next 512-byte boundary, every other
+burst is 64 beats or the remainder, and up to four bursts are outstanding.
+Until the header word has arrived the word count is taken to be 64 per burst.
+Beats that arrive past the table's last word are discarded with their
+response codes.
+
+Lane parameters are written into the next-line set as they arrive, and the
+table is good when the CRC matches and every check passed. A line is valid
+only if its own table was good before its swap. The fetch of a line is
+cancelled
+
+- when the line becomes empty,
+- when the line reaches its swap without a good table (flag
+  ``TABLE_NOT_READY``),
+- at the line's trigger, when the words not yet received exceed
+  ``2 * (LAG - GAP) = 976``, the cycles left before its swap (only once the
+  header has arrived, flag ``TABLE_NOT_READY`` at the swap),
+- by a commit or stop while its line is untriggered, or by retirement.
+
+A cancelled fetch issues no further bursts. Its outstanding beats are
+discarded as they arrive and the next fetch issues its bursts at once. A swap
+only ever acts on its own line's table, so a line that swaps invalid never
+touches a later line's fetch.
+
+A table is rejected at once, with its line marked, on any of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Line flag
+   * - ``RRESP`` is SLVERR or DECERR on any beat up to the last word
+     - ``TABLE_AXI``
+   * - CRC-32 of all words before the last differs from the last word
+     - ``TABLE_CRC``
+   * - tag, beam count, half flag, ``FIRST`` or ``WIDTH`` differ from the line's
+       settings, the word count differs from the size computed from the
+       header, the segment count exceeds 512, a boundary is 0 or does not
+       increase, a unit is outside 1 to 4, an initial delay exceeds
+       ``TAU_MAX``, a start sample exceeds 16383, or a used code is 3
+     - ``TABLE_FORMAT``
+
+The checks are made on the words as they arrive, and a table is rejected at
+the first beat that fails one. The line gets the flags of that beat (an error
+response and a field error on the same beat give both). The fetch then stops
+like a cancelled one, so later checks are not reported. A CRC mismatch can
+only be found at the last word. A table that is rejected frees its buffer,
+and the next table's fetch starts at once.
+
+Table format
+~~~~~~~~~~~~
+
+A table is a run of 64-bit little-endian words. ``B`` is the beam count,
+``A`` the aperture width and ``S`` the segment count. A full table stores
+``Bs = B`` beams of ``As = A`` channels. A half table with ``B >= 2`` stores
+``Bs = B/2`` beams (0 to ``B/2-1``) of ``As = A`` channels. A half table with
+``B = 1`` stores beam 0 with ``As = A/2`` channels, the upper half of the
+aperture.
+
+.. list-table:: Word 0, header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 15:0
+     - ``TAG``
+     - 0x4246
+   * - 17:16
+     - ``BEAMS``
+     - log2 of ``B`` (0, 1, 2)
+   * - 18
+     - ``HALF``
+     - 1 for a half table
+   * - 19
+     - reserved
+     - 0
+   * - 25:20
+     - ``FIRST``
+     - first channel of the aperture
+   * - 32:26
+     - ``WIDTH``
+     - aperture width ``A``
+   * - 42:33
+     - ``SEGS``
+     - ``S``, 0 to 512
+   * - 55:43
+     - ``WORDS``
+     - total words including header and CRC
+   * - 63:56
+     - reserved
+     - 0
+
+Then, for each stored beam ``sb = 0 .. Bs-1``:
+
+1. ``As`` parameter words, one per stored channel in increasing order of the
+   aperture-relative channel ``i`` (``i = 0 .. A-1``, or ``A/2 .. A-1`` for a
+   half table with one beam),
+2. ``ceil(S/4)`` boundary words, boundary ``s`` in bits ``16(s mod 4)+13 :
+   16(s mod 4)`` of word ``s/4`` (unused fields 0),
+3. ``2S`` code words. Segment ``s`` uses words ``2s`` and ``2s+1``. The code of
+   relative channel ``i`` is in bits ``2i+1:2i`` of the 128-bit value formed
+   by the two words (word ``2s`` is the low half). Codes of channels that are
+   not stored are ignored.
+
+The last word holds the CRC-32 in bits 31:0 and zeros above. The CRC is the
+IEEE 802.3 CRC-32 as zlib computes it, over the bytes of all earlier words in
+address order. ``WORDS = 2 + Bs * (As + ceil(S/4) + 2S)``, at most 4866 for
+four full beams of 64 channels and 512 segments.
+
+.. list-table:: Parameter word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 12:0
+     - ``TAU0``
+     - initial delay in sixteenths, at most ``TAU_MAX``
+   * - 15:13
+     - reserved
+     - 0
+   * - 18:16
+     - ``UNIT``
+     - approximation unit in sixteenths, 1 to 4
+   * - 19
+     - ``DIR``
+     - 0 steps add, 1 steps subtract
+   * - 31:20
+     - ``WEIGHT``
+     - apodization weight, units of 1/2048
+   * - 45:32
+     - ``START``
+     - dynamic-aperture start sample, 0 to 16383
+   * - 63:46
+     - reserved
+     - 0
+
+Half tables
+~~~~~~~~~~~
+
+In a half table channel ``i`` of beam ``b`` takes the parameters, boundaries
+and codes of the mirrored channel ``A-1-i`` of beam ``B-1-b``. With one beam
+this is the symmetry of an unsteered line. With two or four beams the outer
+beams are mirror images of the inner ones, which is what parallel beams
+placed symmetrically about the line axis need. A half table gives exactly the
+delays and output of the full table it stands for.
+
+Output stream
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     -
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     -
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - data beat: beam ``b`` in bits ``16b+15:16b``; end-of-line beat: status
+       word
+   * - ``m_axis_tuser_o``
+     - out
+     - 8
+     - bit 0 ``EOL``, bit 1 ``SAT``, bit 2 ``NOCH``, bits 7:3 zero
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - high on end-of-line beats only
+
+A valid line gives one data beat per output index, then its end-of-line beat.
+``SAT`` and ``NOCH`` on a data beat report that output index over all beams
+in use. The output FIFO holds 32 beats. End-of-line records wait in a line
+status queue of 8 entries. When that queue is full, further records are merged
+into one counter that keeps the first line number, the count and the OR of
+the flags, and one end-of-line beat per counted line is sent with consecutive
+line numbers once the queue has room. Merged beats report 0 samples
+delivered.
+
+A data beat that is due when the output FIFO is full, or while end-of-line
+records wait to enter the FIFO, is dropped together with the rest of its line,
+and the line gets the ``TRUNCATED`` flag. The ADC side never waits for the
+stream.
+
+.. list-table:: End-of-line status word (``tdata``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - line number (0 after reset, +1 per triggered or retired line)
+   * - 30:16
+     - data beats of the line that entered the output FIFO
+   * - 31
+     - 0
+   * - 47:32
+     - line flags
+   * - 63:48
+     - 0
+
+.. list-table:: Line flags
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``TABLE_CRC``
+     - the line's table failed its CRC
+   * - 1
+     - ``TABLE_AXI``
+     - a beat of the table returned SLVERR or DECERR
+   * - 2
+     - ``TABLE_FORMAT``
+     - a header or field check failed
+   * - 3
+     - ``TABLE_NOT_READY``
+     - the table was not good at the swap, or its fetch never finished
+   * - 4
+     - ``MISSING_TRIGGER``
+     - the line was retired by the watchdog
+   * - 5
+     - ``ABORTED``
+     - a trigger cut the line short
+   * - 6
+     - ``EMPTY``
+     - the line was cut to no output
+   * - 7
+     - ``TRUNCATED``
+     - data beats were dropped for backpressure
+   * - 8
+     - ``DELAY_CLAMPED``
+     - a delay update was clamped
+   * - 9
+     - ``OUTPUT_SAT``
+     - an interpolator or beam output saturated
+   * - 10
+     - ``NO_CHANNELS``
+     - channels were active but none included
+   * - 11
+     - ``CHANNEL_SAT``
+     - a channel of the aperture saturated within the line's window
+   * - 12
+     - ``CHANNEL_FAULT``
+     - a channel of the aperture was stuck or misaligned within the window
+
+A line with any of flags 0 to 4 or 6 is invalid and has no data beats. A line
+with any flag is damaged. A line with no flag is bit-exact to the rules above.
+The window of a line runs from write index ``w0`` to the write index in which
+its last output is computed (``w0 + L' - 1 + LAG``). An invalid line's window
+ends at its swap, and an empty or retired line has none. ``CHANNEL_SAT`` and
+``CHANNEL_FAULT`` count events on channels of the line's aperture within its
+window.
+
+Watchdog
+--------
+
+While a frame is active, the watchdog counts sample periods since the last
+trigger, commit or retirement. When it reaches ``WATCHDOG`` (0 disables it),
+the pending line is retired: it takes the next line number and table index,
+its table is discarded, it gets ``MISSING_TRIGGER`` and its end-of-line beat,
+and the next table's fetch starts.
+
+AXI4 read master
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``m_axi_araddr_o``
+     - out
+     - 32
+     - burst start address, 8-byte aligned
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - beats minus one, at most 63
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+     - always 3 (8 bytes)
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_arid_o``
+     - out
+     - 1
+     - always 0
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_rdata_i``
+     - in
+     - 64
+     -
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     -
+   * - ``m_axi_rlast_i``, ``m_axi_rid_i``
+     - in
+     - 1
+     -
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+     - ``rready`` is high whenever the block is out of reset
+
+Bursts never cross a 4 KB boundary because they are aligned to 512 bytes.
+``FRAME_BASE`` and ``FRAME_STRIDE`` must be multiples of 8.
+
+APB4 register file
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+   * - ``paddr_i``
+     - in
+     - 12
+   * - ``pwdata_i``
+     - in
+     - 32
+   * - ``pstrb_i``
+     - in
+     - 4
+   * - ``pprot_i``
+     - in
+     - 3 (ignored)
+   * - ``prdata_o``
+     - out
+     - 32
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+   * - ``irq_o``
+     - out
+     - 1, level, active high
+
+Out of reset every access completes in its first access phase (``pready_o``
+high with ``penable_i``). ``pslverr_o`` is set for an unmapped address and for
+a write to a read-only register, and such a write changes nothing. Byte lanes
+with ``pstrb_i`` low are not written. Address bits 1:0 are ignored.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E424631
+     -
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``; 1 ``COMMIT`` (write 1, reads 0); 2 ``STOP`` (write 1,
+       reads 0); 3 ``COEF_COMMIT`` (write 1, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``LOCKED``; 1 ``FRAME_ACTIVE``; 2 ``BUSY`` (lines in flight or
+       records waiting); 3 ``FETCH_BUSY``; 4 ``COEF_PENDING``
+   * - 0x010
+     - ``FRAME_BASE``
+     - RW shadow
+     - 0
+     - table base address
+   * - 0x014
+     - ``FRAME_STRIDE``
+     - RW shadow
+     - 0
+     - byte distance between tables
+   * - 0x018
+     - ``FRAME_LINES``
+     - RW shadow
+     - 1
+     - 15:0 lines per frame (0 counts as 1)
+   * - 0x01C
+     - ``FRAME_MODE``
+     - RW shadow
+     - 0x00400002
+     - 1:0 ``BEAMS`` (log2); 2 ``HALF``; 13:8 ``FIRST``; 22:16 ``WIDTH``
+   * - 0x020
+     - ``FRAME_LENGTH``
+     - RW shadow
+     - 1024
+     - 14:0 line length, 1 to 16384
+   * - 0x024
+     - ``STUCK_RUN``
+     - RW
+     - 256
+     - 15:0 stuck run length, 0 disables
+   * - 0x028
+     - ``WATCHDOG``
+     - RW
+     - 0x10000
+     - 23:0 sample periods, 0 disables
+   * - 0x02C
+     - ``OUT_SHIFT``
+     - RW
+     - 4
+     - 3:0, taken at each swap
+   * - 0x030
+     - ``CH_ENABLE_LO``
+     - RW
+     - 0xFFFFFFFF
+     - channels 31:0, taken at each swap
+   * - 0x034
+     - ``CH_ENABLE_HI``
+     - RW
+     - 0xFFFFFFFF
+     - channels 63:32
+   * - 0x040
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - 0 ``LINE_DONE``; 1 ``LINE_DAMAGED``; 2 ``TABLE_ERROR``; 3
+       ``MISSING_TRIGGER``; 4 ``TRUNCATED``; 5 ``LOG_OVERFLOW``; 6
+       ``COUNTER_SAT``
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits
+   * - 0x050
+     - ``LAST_STATUS``
+     - RO
+     - 0
+     - 15:0 line number; 31:16 flags of the last end-of-line beat sent
+   * - 0x054
+     - ``LAST_INFO``
+     - RO
+     - 0
+     - 14:0 data beats delivered
+   * - 0x060 - 0x07C
+     - ``LAST_SAT_LO/HI``, ``LAST_STUCK_LO/HI``, ``LAST_MIS_LO/HI``,
+       ``LAST_EXCL_LO/HI``
+     - RO
+     - 0
+     - channel masks of the last line whose window closed
+   * - 0x080
+     - ``ERRLOG_POP``
+     - RO, read pops
+     - 0
+     - 15:0 line number; 28:16 flags 12:0 of the entry; 31 entry valid
+   * - 0x084
+     - ``ERRLOG_STATUS``
+     - RO
+     - 0
+     - 4:0 entries held; 8 overflow; 31:16 entries lost
+   * - 0x088
+     - ``CURRENT``
+     - RO
+     - 0
+     - 15:0 next line number; 18:16 fetch state (0 idle, 1 fetching, 2 good,
+       3 draining)
+   * - 0x08C
+     - ``COUNTER_CLEAR``
+     - WO
+     - 0
+     - write 1 to bit 0 clears all counters; write 1 to bit 1 empties the
+       error log and clears its overflow flag and lost count (reads 0)
+   * - 0x090 - 0x0C8
+     - counters
+     - RO
+     - 0
+     - ``CNT_LINES``, ``CNT_DAMAGED``, then one per flag 0 to 12 in bit order
+       (``CNT_TABLE_CRC`` at 0x098 to ``CNT_CHANNEL_FAULT`` at 0x0C8)
+   * - 0x100 - 0x1FC
+     - ``COEF[64]``
+     - RW shadow
+     - identity
+     - 13:0 coefficient ``h[phase][tap]`` at offset ``0x100 + 4*(4*phase+tap)``
+
+Shadow registers are copied at the points given in the frames section and for
+``COEF`` at the first swap after ``COEF_COMMIT``. Reading a shadow register
+returns the shadow value. The counters saturate at 0xFFFFFFFF. An error log
+entry is written for every damaged line. Interrupt status bits are set by
+their events and cleared by writing 1. An event in the same cycle as the clear
+of its bit leaves the bit set. ``irq_o`` is high when any enabled status bit is
+set.
