@@ -75,7 +75,8 @@ load at the tick and so hold for a whole sample period.
    * - ``first``, ``last``
      - ``n = 0``, ``n = L' - 1``
    * - ``n``, ``w0``, ``line_no``
-     - of the line being swapped or computed
+     - of the line being swapped, started or computed (held from the swap
+       period to the line's last compute)
 
 ``act_cfg`` holds the settings of the last activated line and loads at the
 activate tick. ``health_swap`` is a one-cycle pulse at the tick of every swap

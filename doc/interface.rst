@@ -146,7 +146,9 @@ Triggers
 cycle of sample period ``p`` is a trigger at write index ``w0 = p``, the index
 of the first echo sample of the line. Two pulses within one sample period
 count as one trigger. A trigger is counted only while the block is enabled,
-locked and a frame is active (see frames below). Triggers at other times are
+locked and a frame is active (see frames below), and not in the first sample
+period after the lock (write index 0), whose line would need a tap before the
+first written sample. Triggers at other times are
 ignored and produce nothing.
 
 Lines

@@ -1,6 +1,9 @@
 // Nagoya-BF shared widths, constants and types
 package nbf_pkg;
 
+  // Not every unit uses every constant, so unused ones are expected here
+  /* verilator lint_off UNUSEDPARAM */
+
   // Sizes
   localparam int unsigned SampleW = 14;
   localparam int unsigned AdcW = 16;
@@ -224,5 +227,7 @@ package nbf_pkg;
   localparam int unsigned TuserEol = 0;
   localparam int unsigned TuserSat = 1;
   localparam int unsigned TuserNoch = 2;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,51 @@
+# Nagoya-BF build and test entry points
+
+SHELL        := /bin/bash
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+NCH_REDUCED  ?= 16
+NBEAM_REDUCED?= 2
+
+RTL_F        := rtl/nbf.f
+TB_F         := dv/tb/tb.f
+
+VERILATOR    ?= verilator
+VFLAGS       := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -j $(JOBS) \
+                -CFLAGS -O1 --output-split 20000
+LINT_FLAGS   := --lint-only -Wall
+
+.PHONY: all ci lint elab test test-unit test-top test-py accuracy delays clean
+
+all: ci
+
+ci: lint elab test
+
+# Lint: Verilator -Wall and slang on the product and the reduced build
+lint:
+	$(VERILATOR) $(LINT_FLAGS) -f $(RTL_F) --top-module nbf_top
+	$(VERILATOR) $(LINT_FLAGS) -f $(RTL_F) --top-module nbf_top \
+	  -GNCH=$(NCH_REDUCED) -GNBEAM=$(NBEAM_REDUCED)
+	slang -q -f $(RTL_F) --top nbf_top
+	slang -q -f $(RTL_F) --top nbf_top -G NCH=$(NCH_REDUCED) -G NBEAM=$(NBEAM_REDUCED)
+
+# Elaboration: latches, loops, undriven and multiply driven nets
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Self-checking tests
+test: test-py test-unit test-top
+
+test-py:
+	python3 dv/tests/check_header.py
+	python3 dv/py/test_companion.py
+
+test-unit:
+	dv/run_unit.sh $(BUILD)/unit
+
+test-top:
+	dv/run_top.sh $(BUILD)/top dv/tests/top_tests.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Build the top-level testbench and run a list of tests in parallel
+set -euo pipefail
+
+out=${1:?build folder}
+list=${2:?test list}
+known=${KNOWN:-dv/tests/known_failures.txt}
+jobs=${JOBS:-$(nproc)}
+
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1
+  --output-split 20000 +incdir+dv/tb)
+
+declare -A sizes=([full]="64 4" [reduced]="16 2")
+
+# Configurations named in the list
+mapfile -t cfgs < <(grep -v '^\s*#' "$list" | grep -o 'cfg=[a-z]*' | sort -u | cut -d= -f2)
+grep -v '^\s*#' "$list" | grep -v 'cfg=' | grep -q . && cfgs+=(full)
+mapfile -t cfgs < <(printf '%s\n' "${cfgs[@]}" | sort -u)
+
+for cfg in "${cfgs[@]}"; do
+  read -r nch nbeam <<<"${sizes[$cfg]}"
+  mkdir -p "$out/$cfg"
+  verilator "${vflags[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
+    -DNBF_TB_NCH="$nch" -DNBF_TB_NBEAM="$nbeam" -Mdir "$out/$cfg" -o Vnbf_tb \
+    >"$out/$cfg/build.log" 2>&1 || { tail -40 "$out/$cfg/build.log"; exit 1; }
+done
+
+mkdir -p "$out/logs"
+run_one() {
+  local out=$1 name=$2 seed=$3
+  shift 3
+  local cfg=full args=()
+  for a in "$@"; do
+    case $a in
+      cfg=*) cfg=${a#cfg=} ;;
+      *) args+=("$a") ;;
+    esac
+  done
+  local log="$out/logs/${name}_${seed}.log"
+  local start=$SECONDS rc=0
+  (cd "$out/logs" && "../$cfg/Vnbf_tb" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$log" 2>&1 || rc=$?
+  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+    echo "PASS $name $seed $((SECONDS - start))s"
+  else
+    echo "FAIL $name $seed $((SECONDS - start))s rc=$rc log=$log"
+  fi
+}
+export -f run_one
+
+grep -v '^\s*#' "$list" | grep . |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$out" | tee "$out/results.txt"
+
+pass=0 fail=0 kfail=0
+while read -r verdict name seed _; do
+  if [[ $verdict == PASS ]]; then
+    pass=$((pass + 1))
+    grep -qx "$name" "$known" 2>/dev/null && echo "NOTE $name passes but is listed as a known failure"
+  elif grep -qx "$name" "$known" 2>/dev/null; then
+    kfail=$((kfail + 1))
+  else
+    fail=$((fail + 1))
+  fi
+done <"$out/results.txt"
+
+total=$(grep -v '^\s*#' "$list" | grep -c . || true)
+seen=$(wc -l <"$out/results.txt")
+[[ $seen -eq $total ]] || { echo "ran $seen of $total tests"; fail=$((fail + total - seen)); }
+echo "known failures: $kfail"
+echo "$pass passed, $fail failed"
+[[ $fail -eq 0 ]]
