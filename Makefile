@@ -23,8 +23,8 @@ ci: lint elab test
 
 # Lint: Verilator -Wall and slang on the product and the reduced build
 lint:
-	$(VERILATOR) $(LINT_FLAGS) -f $(RTL_F) --top-module nbf_top
-	$(VERILATOR) $(LINT_FLAGS) -f $(RTL_F) --top-module nbf_top \
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top \
 	  -GNCH=$(NCH_REDUCED) -GNBEAM=$(NBEAM_REDUCED)
 	slang -q -f $(RTL_F) --top nbf_top
 	slang -q -f $(RTL_F) --top nbf_top -G NCH=$(NCH_REDUCED) -G NBEAM=$(NBEAM_REDUCED)
@@ -49,3 +49,12 @@ test-top:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and static timing in the OpenROAD flow for SG13G2
+NBF_NCH   ?= 64
+NBF_NBEAM ?= 4
+
+.PHONY: synth
+synth:
+	NBF_NCH=$(NBF_NCH) NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
+	  syn/synth.sh

@@ -1,5 +1,5 @@
 # Nagoya-BF in the OpenROAD flow for IHP SG13G2
-NBF_ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+NBF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 NBF_NCH   ?= 64
 NBF_NBEAM ?= 4
 
@@ -7,20 +7,28 @@ export DESIGN_NAME     = nbf_top
 export DESIGN_NICKNAME = nbf_$(NBF_NCH)x$(NBF_NBEAM)
 export PLATFORM        = ihp-sg13g2
 
+# Sources
+# Units split into sub-modules keep them beside the parent in rtl/ without a
+# line in nbf.f, so slang searches rtl/ for them as Verilator does.
 export VERILOG_FILES        = $(addprefix $(NBF_ROOT)/,$(filter rtl/%.sv,$(shell cat $(NBF_ROOT)/rtl/nbf.f)))
 export VERILOG_INCLUDE_DIRS = $(NBF_ROOT)/rtl
-export VERILOG_DEFINES      = -D NBF_SRAM_MACRO -D SYNTHESIS
+export VERILOG_DEFINES      = -D NBF_SRAM_MACRO
 export SYNTH_HDL_FRONTEND   = slang
-export SYNTH_SLANG_ARGS     = -G NCH=$(NBF_NCH) -G NBEAM=$(NBF_NBEAM)
-export SYNTH_ARGS           = -noabc
+export SYNTH_SLANG_ARGS     = -G NCH=$(NBF_NCH) -G NBEAM=$(NBF_NBEAM) -y $(NBF_ROOT)/rtl --libext .sv
 export SDC_FILE             = $(NBF_ROOT)/syn/constraint.sdc
 
-# SRAM macros come from the PDK, never from the flow's platform folder
+# Synthesis
+# With abc inside the generic synth script, adders come out as slow ripple
+# chains. The flow maps them with its own adder pass and runs abc afterwards.
+export SYNTH_ARGS = -noabc
+
+# SRAM macros
+# They come from the PDK, never from the flow's platform folder.
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_2P_256x32_c2_bm_bist \
               RM_IHPSG13_1P_1024x64_c2_bm_bist \
               RM_IHPSG13_1P_1024x16_c2_bm_bist \
-              RM_IHPSG13_1P_512x16_c2_bm_bist
+              RM_IHPSG13_1P_256x64_c2_bm_bist
 
 export CORNERS              = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
@@ -28,4 +36,6 @@ export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gd
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
-export HOLD_SLACK_MARGIN    = 0.2
+
+# Layout
+export HOLD_SLACK_MARGIN = 0.2

@@ -1,0 +1,205 @@
+// AXI4 burst reader of the table fetch
+//
+// We issue INCR bursts of 64-bit beats that end on 512-byte boundaries, with
+// at most four bursts in flight. Until the header beat has arrived the table is
+// taken to be MaxWords long, and afterwards nothing past WORDS is requested.
+// When a fetch stops, its beats still in flight are counted as discards. A new
+// fetch does not wait for them and takes its own beats right behind them.
+module nbf_tf_reader
+  import nbf_pkg::*;
+(
+    input logic clk_i,
+    // Lint counts disable iff in the assertion macros as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Control
+    input  logic                start_i,
+    input  logic [AxiAddrW-1:0] start_addr_i,
+    input  logic                stop_i,
+    output logic                draining_o,
+
+    // Beats of the running fetch
+    output logic              beat_o,
+    output logic [WordsW-1:0] beat_index_o,
+    output logic [WordsW-1:0] words_o,
+
+    // AXI4 read master
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic                m_axi_arid_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    input  logic                m_axi_rvalid_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rid_i,
+    output logic                m_axi_rready_o,
+
+    // WORDS field of the beat on the bus
+    input logic [WordsW-1:0] rdata_words_i
+);
+
+  `include "nbf_assert.svh"
+
+  localparam int unsigned BeatBytesLog2 = 3;
+  localparam int unsigned BurstLog2 = $clog2(BurstBeats);
+  localparam int unsigned BeatCountW = $clog2(MaxOutstanding * BurstBeats + 1);
+  localparam int unsigned BurstCountW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned BurstLenW = BurstLog2 + 1;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [WordsW-1:0] WordsUnknown = WordsW'(MaxWords);
+
+  logic                   live_q;
+  logic [   AxiAddrW-1:0] next_addr_q;
+  logic [     WordsW-1:0] issued_q;
+  logic [     WordsW-1:0] received_q;
+  logic [     WordsW-1:0] words_q;
+  logic                   words_known_q;
+  logic [ BeatCountW-1:0] own_beats_q;
+  logic [ BeatCountW-1:0] discard_beats_q;
+  logic [BurstCountW-1:0] bursts_q;
+  logic                   arvalid_q;
+  logic [   AxiAddrW-1:0] araddr_q;
+  logic [            7:0] arlen_q;
+  logic                   rready_q;
+
+  logic                   beat_fire;
+  logic                   own_beat;
+  logic                   discard_beat;
+  logic                   burst_done;
+  logic [     WordsW-1:0] limit;
+  logic [     WordsW-1:0] words_left;
+  logic [  BurstLenW-1:0] to_boundary;
+  logic [  BurstLenW-1:0] burst_beats;
+  logic                   issue;
+  logic [ BeatCountW-1:0] own_beats_d;
+  logic [ BeatCountW-1:0] discard_beats_d;
+
+  // Beat classification
+  assign beat_fire = m_axi_rvalid_i & rready_q;
+  assign discard_beat = beat_fire & (discard_beats_q != '0);
+  assign own_beat = beat_fire & (discard_beats_q == '0);
+  assign burst_done = beat_fire & m_axi_rlast_i;
+
+  // Next burst
+  assign limit = words_known_q ? words_q : WordsUnknown;
+  assign words_left = limit - issued_q;
+  assign to_boundary = BurstLenW'(BurstBeats) - BurstLenW'(next_addr_q[BeatBytesLog2+:BurstLog2]);
+  assign burst_beats = (words_left < WordsW'(to_boundary)) ? BurstLenW'(words_left) : to_boundary;
+
+  assign issue = live_q && !stop_i && !start_i && (!arvalid_q || m_axi_arready_i) &&
+                 (bursts_q < BurstCountW'(MaxOutstanding)) && (issued_q < limit);
+
+  // Outstanding beats
+  always_comb begin
+    own_beats_d = own_beats_q;
+    discard_beats_d = discard_beats_q;
+    if (issue) begin
+      own_beats_d = own_beats_d + BeatCountW'(burst_beats);
+    end
+    if (own_beat) begin
+      own_beats_d = own_beats_d - 1'b1;
+    end
+    if (discard_beat) begin
+      discard_beats_d = discard_beats_d - 1'b1;
+    end
+    if (start_i || stop_i) begin
+      discard_beats_d = discard_beats_d + own_beats_d;
+      own_beats_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_beats_q <= '0;
+      discard_beats_q <= '0;
+      bursts_q <= '0;
+      rready_q <= 1'b0;
+    end else begin
+      own_beats_q <= own_beats_d;
+      discard_beats_q <= discard_beats_d;
+      bursts_q <= bursts_q + BurstCountW'(issue) - BurstCountW'(burst_done);
+      rready_q <= 1'b1;
+    end
+  end
+
+  // Fetch progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+      next_addr_q <= '0;
+      issued_q <= '0;
+      received_q <= '0;
+      words_q <= '0;
+      words_known_q <= 1'b0;
+    end else if (start_i) begin
+      live_q <= 1'b1;
+      next_addr_q <= start_addr_i;
+      issued_q <= '0;
+      received_q <= '0;
+      words_known_q <= 1'b0;
+    end else begin
+      if (stop_i) begin
+        live_q <= 1'b0;
+      end
+      if (issue) begin
+        next_addr_q <= next_addr_q + (AxiAddrW'(burst_beats) << BeatBytesLog2);
+        issued_q <= issued_q + WordsW'(burst_beats);
+      end
+      if (own_beat) begin
+        received_q <= received_q + 1'b1;
+      end
+      if (own_beat && received_q == '0) begin
+        words_q <= rdata_words_i;
+        words_known_q <= 1'b1;
+      end
+    end
+  end
+
+  // Address channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+      araddr_q  <= '0;
+      arlen_q   <= '0;
+    end else if (issue) begin
+      arvalid_q <= 1'b1;
+      araddr_q  <= next_addr_q;
+      arlen_q   <= 8'(burst_beats - 1'b1);
+    end else if (m_axi_arready_i) begin
+      arvalid_q <= 1'b0;
+    end
+  end
+
+  assign m_axi_araddr_o = araddr_q;
+  assign m_axi_arlen_o = arlen_q;
+  assign m_axi_arsize_o = 3'(BeatBytesLog2);
+  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arid_o = 1'b0;
+  assign m_axi_arvalid_o = arvalid_q;
+  assign m_axi_rready_o = rready_q;
+
+  assign beat_o = own_beat;
+  assign beat_index_o = received_q;
+  assign words_o = words_q;
+  assign draining_o = discard_beats_q != '0;
+
+  // AXI rules we drive
+  `NBF_ASSERT(ArHeld, arvalid_q && !m_axi_arready_i |=> arvalid_q && $stable({araddr_q, arlen_q}))
+  `NBF_ASSERT(ArLenMax, arvalid_q |-> arlen_q < 8'(BurstBeats))
+  `NBF_ASSERT(ArNo4k, arvalid_q |-> 32'(araddr_q[11:0]) + ((32'(arlen_q) + 1) << 3) <= 32'd4096)
+  `NBF_ASSERT(ArAligned, arvalid_q |-> araddr_q[BeatBytesLog2-1:0] == '0)
+  `NBF_ASSERT(StartAligned, start_i |-> start_addr_i[BeatBytesLog2-1:0] == '0)
+
+  // Outstanding counters
+  `NBF_ASSERT(NoBeatUnderflow, beat_fire |-> (own_beats_q != '0 || discard_beats_q != '0))
+  `NBF_ASSERT(NoBeatOverflow,
+              32'(own_beats_q) + 32'(discard_beats_q) <= MaxOutstanding * BurstBeats)
+  `NBF_ASSERT(NoBurstUnderflow, burst_done |-> bursts_q != '0)
+  `NBF_ASSERT(NoBurstOverflow, bursts_q <= BurstCountW'(MaxOutstanding))
+  `NBF_ASSERT(ReadIdZero, m_axi_rvalid_i |-> m_axi_rid_i == 1'b0)
+
+endmodule
