@@ -2,8 +2,8 @@
 module nbf_sram_1p
   import nbf_pkg::*;
 #(
-    parameter int unsigned DEPTH = 512,
-    parameter int unsigned WIDTH = 16
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 64
 ) (
     input  logic                     clk_i,
     input  logic                     en_i,
@@ -39,8 +39,28 @@ module nbf_sram_1p
         .A_BIST_DIN ({WIDTH{1'b0}}),
         .A_BIST_BM  ({WIDTH{1'b0}})
     );
-  end else if (DEPTH == 512 && WIDTH == 16) begin : g_512x16
-    RM_IHPSG13_1P_512x16_c2_bm_bist u_macro (
+  end else if (DEPTH == 1024 && WIDTH == 16) begin : g_1024x16
+    RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (en_i),
+        .A_WEN      (we_i),
+        .A_REN      (~we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({WIDTH{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR({AddrW{1'b0}}),
+        .A_BIST_DIN ({WIDTH{1'b0}}),
+        .A_BIST_BM  ({WIDTH{1'b0}})
+    );
+  end else if (DEPTH == 256 && WIDTH == 64) begin : g_256x64
+    RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
         .A_CLK      (clk_i),
         .A_MEN      (en_i),
         .A_WEN      (we_i),

@@ -132,8 +132,6 @@ module nbf_table_fetch
   logic                  bnd_valid;
   logic [           1:0] bnd_beam;
   logic [   SegIdxW-3:0] bnd_word;
-  logic [           2:0] bnd_count;
-  logic                  bnd_last;
   logic [    4*BndW-1:0] bnd_fields;
 
   nbf_tf_parser #(
@@ -172,8 +170,6 @@ module nbf_table_fetch
       .bnd_valid_o      (bnd_valid),
       .bnd_beam_o       (bnd_beam),
       .bnd_word_o       (bnd_word),
-      .bnd_count_o      (bnd_count),
-      .bnd_last_o       (bnd_last),
       .bnd_fields_o     (bnd_fields)
   );
 
@@ -201,8 +197,6 @@ module nbf_table_fetch
       .bnd_valid_i    (bnd_valid),
       .bnd_beam_i     (bnd_beam),
       .bnd_word_i     (bnd_word),
-      .bnd_count_i    (bnd_count),
-      .bnd_last_i     (bnd_last),
       .bnd_fields_i   (bnd_fields),
       .seg_rd_i       (seg_rd_i),
       .seg_idx_i      (seg_idx_i),
@@ -224,8 +218,8 @@ module nbf_table_fetch
   assign reject = live && word_valid && word_bad;
   assign crc_pass = live && word_valid && word_last && !word_bad;
 
-  // The last segment entry and boundary drain may still be on their way to
-  // the memories when the CRC word passes, so good waits for them.
+  // The last code entry may still be on its way to the memories when the CRC
+  // word passes, so good waits for the buffer writes to finish.
   assign finish = live && crc_ok_q && !writes_pending;
 
   assign kill = start_i || cancel_i || reject;

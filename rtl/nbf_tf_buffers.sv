@@ -1,12 +1,10 @@
 // Ping-pong segment buffers of the table fetch
 //
 // Each buffer holds per beam a 1024 x NCH code memory (two rows per segment)
-// and a 512 x 16 boundary memory. The fill buffer takes code entries shifted
-// to absolute channels, with the half-table mirror applied, and the active
-// buffer answers the delay generator four cycles after each request.
-// Boundaries arrive four to a word while a boundary memory takes one write per
-// cycle, so we write the first field at once and park the other three in a
-// stash that is drained while the code words of the same beam come in.
+// and a 256 x 64 boundary memory that keeps the table's boundary words as
+// they are, four boundaries to a row. The fill buffer takes code entries
+// shifted to absolute channels, with the half-table mirror applied, and the
+// active buffer answers the delay generator four cycles after each request.
 module nbf_tf_buffers
   import nbf_pkg::*;
 #(
@@ -38,8 +36,6 @@ module nbf_tf_buffers
     input logic               bnd_valid_i,
     input logic [        1:0] bnd_beam_i,
     input logic [SegIdxW-3:0] bnd_word_i,
-    input logic [        2:0] bnd_count_i,
-    input logic               bnd_last_i,
     input logic [ 4*BndW-1:0] bnd_fields_i,
 
     // Segment reads
@@ -58,11 +54,14 @@ module nbf_tf_buffers
   localparam int unsigned RowW = EntryW / 2;
   localparam int unsigned CodeRows = 2 * MaxSegs;
   localparam int unsigned CodeRowW = $clog2(CodeRows);
-  localparam int unsigned BoundRows = MaxSegs;
+  localparam int unsigned FieldsPerRow = 4;
+  localparam int unsigned FieldW = 16;
+  localparam int unsigned FieldSelW = $clog2(FieldsPerRow);
+  localparam int unsigned BoundWordW = SegIdxW - FieldSelW;
+  // The narrowest 64-bit macro has 256 rows. We use the lower 128 of them.
+  localparam int unsigned BoundRows = 256;
   localparam int unsigned BoundRowW = $clog2(BoundRows);
-  localparam int unsigned BoundMemW = 16;
-  localparam int unsigned StashFields = 3;
-  localparam int unsigned StashRowW = SegIdxW - 2;
+  localparam int unsigned BoundMemW = FieldsPerRow * FieldW;
   localparam int unsigned NumBuffers = 2;
 
   // Line settings
@@ -200,14 +199,11 @@ module nbf_tf_buffers
     end
   end
 
-  // Boundary words: first field direct, the rest to the stash
-  logic                 bound1_valid_q;
-  logic [     BndW-1:0] bound1_fields_q[4];
-  logic [          2:0] bound1_count_q;
-  logic [StashRowW-1:0] bound1_word_q;
-  logic                 bound1_last_q;
-  logic [    NBEAM-1:0] bound1_beams_q;
-  logic                 stash_write;
+  // Boundary words
+  logic                  bound1_valid_q;
+  logic [ BoundMemW-1:0] bound1_row_data_q;
+  logic [BoundWordW-1:0] bound1_word_q;
+  logic [     NBEAM-1:0] bound1_beams_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,133 +215,11 @@ module nbf_tf_buffers
 
   always_ff @(posedge clk_i) begin
     if (bnd_valid_i) begin
-      for (int k = 0; k < 4; k++) begin
-        bound1_fields_q[k] <= bnd_fields_i[BndW*k+:BndW];
+      for (int k = 0; k < FieldsPerRow; k++) begin
+        bound1_row_data_q[FieldW*k+:FieldW] <= FieldW'(bnd_fields_i[BndW*k+:BndW]);
       end
-      bound1_count_q <= bnd_count_i;
-      bound1_word_q <= bnd_word_i;
-      bound1_last_q <= bnd_last_i;
-      bound1_beams_q <= beam_bit(
-          bnd_beam_i
-      ) | ((half_i) ? beam_bit(
-          bnd_beam_i ^ mirror_xor_q
-      ) : '0);
-    end
-  end
-
-  assign stash_write = bound1_valid_q && bound1_count_q > 3'd1;
-
-  // Stash drain, one row read every third cycle
-  logic                 drain_on_q;
-  logic [  StashRowW:0] drain_row_q;
-  logic [  StashRowW:0] drain_rows_q;
-  logic [          2:0] drain_last_count_q;
-  logic [    NBEAM-1:0] drain_beams_q;
-  logic [          1:0] drain_phase_q;
-  logic                 stash_read;
-  logic                 read_pending_q;
-  logic [StashRowW-1:0] read_row_q;
-  logic [     BndW-1:0] hold_fields_q      [StashFields];
-  logic [StashRowW-1:0] hold_row_q;
-  logic [          2:0] hold_count_q;
-  logic [          1:0] hold_step_q;
-  logic                 drain_write;
-  logic [BoundMemW-1:0] stash_rdata        [StashFields];
-
-  assign stash_read  = drain_on_q && drain_phase_q == 2'd0 && drain_row_q < drain_rows_q;
-  assign drain_write = hold_step_q != 2'd0 && 3'(hold_step_q) < hold_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_on_q <= 1'b0;
-      drain_row_q <= '0;
-      drain_rows_q <= '0;
-      drain_last_count_q <= '0;
-      drain_beams_q <= '0;
-      drain_phase_q <= '0;
-      read_pending_q <= 1'b0;
-      read_row_q <= '0;
-      hold_row_q <= '0;
-      hold_count_q <= '0;
-      hold_step_q <= '0;
-    end else if (flush_i) begin
-      drain_on_q <= 1'b0;
-      read_pending_q <= 1'b0;
-      hold_step_q <= '0;
-    end else begin
-      if (bound1_valid_q && bound1_last_q) begin
-        drain_on_q <= 1'b1;
-        drain_row_q <= '0;
-        drain_rows_q <= {1'b0, bound1_word_q} + 1'b1;
-        drain_last_count_q <= bound1_count_q;
-        drain_beams_q <= bound1_beams_q;
-        drain_phase_q <= '0;
-      end else if (drain_on_q) begin
-        drain_phase_q <= (drain_phase_q == 2'd2) ? 2'd0 : drain_phase_q + 2'd1;
-        if (stash_read) begin
-          drain_row_q <= drain_row_q + 1'b1;
-        end
-        if (drain_row_q == drain_rows_q) begin
-          drain_on_q <= 1'b0;
-        end
-      end
-
-      read_pending_q <= stash_read;
-      read_row_q <= StashRowW'(drain_row_q);
-
-      if (read_pending_q) begin
-        hold_row_q   <= read_row_q;
-        hold_count_q <= ({1'b0, read_row_q} == drain_rows_q - 1'b1) ? drain_last_count_q : 3'd4;
-        hold_step_q  <= 2'd1;
-      end else if (hold_step_q != 2'd0) begin
-        hold_step_q <= (hold_step_q == 2'd3) ? 2'd0 : hold_step_q + 2'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q) begin
-      for (int k = 0; k < StashFields; k++) begin
-        hold_fields_q[k] <= stash_rdata[k][BndW-1:0];
-      end
-    end
-  end
-
-  for (genvar k = 0; k < StashFields; k++) begin : g_stash
-    nbf_sram_1p #(
-        .DEPTH(BoundRows),
-        .WIDTH(BoundMemW)
-    ) u_stash (
-        .clk_i  (clk_i),
-        .en_i   (stash_write || stash_read),
-        .we_i   (stash_write),
-        .addr_i (BoundRowW'(stash_write ? bound1_word_q : StashRowW'(drain_row_q))),
-        .wdata_i(BoundMemW'(bound1_fields_q[k+1])),
-        .rdata_o(stash_rdata[k])
-    );
-  end
-
-  // Boundary writes per beam
-  logic [    NBEAM-1:0] bound_wr;
-  logic [    NBEAM-1:0] bound_direct;
-  logic [BoundRowW-1:0] bound_wr_row [NBEAM];
-  logic [     BndW-1:0] bound_wr_data[NBEAM];
-
-  always_comb begin
-    for (int beam = 0; beam < NBEAM; beam++) begin
-      bound_direct[beam] = bound1_valid_q && bound1_count_q != '0 && bound1_beams_q[beam];
-      bound_wr[beam] = bound_direct[beam] || (drain_write && drain_beams_q[beam]);
-      if (bound_direct[beam]) begin
-        bound_wr_row[beam]  = {bound1_word_q, 2'd0};
-        bound_wr_data[beam] = bound1_fields_q[0];
-      end else begin
-        bound_wr_row[beam] = {hold_row_q, hold_step_q};
-        unique case (hold_step_q)
-          2'd1: bound_wr_data[beam] = hold_fields_q[0];
-          2'd2: bound_wr_data[beam] = hold_fields_q[1];
-          default: bound_wr_data[beam] = hold_fields_q[2];
-        endcase
-      end
+      bound1_word_q  <= bnd_word_i;
+      bound1_beams_q <= beam_bit(bnd_beam_i) | (half_i ? beam_bit(bnd_beam_i ^ mirror_xor_q) : '0);
     end
   end
 
@@ -361,14 +235,15 @@ module nbf_tf_buffers
   end
 
   // Read pipeline, the buffer is chosen at the request
-  logic [  NBEAM-1:0] rd1_q;
-  logic [  NBEAM-1:0] rd2_q;
-  logic [  NBEAM-1:0] rd3_q;
-  logic               rd_buffer1_q;
-  logic               rd_buffer2_q;
-  logic               rd_buffer3_q;
-  logic [SegIdxW-1:0] idx1_q       [NBEAM];
-  logic [SegIdxW-1:0] idx2_q       [NBEAM];
+  logic [    NBEAM-1:0] rd1_q;
+  logic [    NBEAM-1:0] rd2_q;
+  logic [    NBEAM-1:0] rd3_q;
+  logic                 rd_buffer1_q;
+  logic                 rd_buffer2_q;
+  logic                 rd_buffer3_q;
+  logic [  SegIdxW-1:0] idx1_q       [NBEAM];
+  logic [  SegIdxW-1:0] idx2_q       [NBEAM];
+  logic [FieldSelW-1:0] field3_q     [NBEAM];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,8 +265,9 @@ module nbf_tf_buffers
 
   always_ff @(posedge clk_i) begin
     for (int beam = 0; beam < NBEAM; beam++) begin
-      idx1_q[beam] <= seg_idx_i[SegIdxW*beam+:SegIdxW];
-      idx2_q[beam] <= idx1_q[beam];
+      idx1_q[beam]   <= seg_idx_i[SegIdxW*beam+:SegIdxW];
+      idx2_q[beam]   <= idx1_q[beam];
+      field3_q[beam] <= idx2_q[beam][FieldSelW-1:0];
     end
   end
 
@@ -412,7 +288,7 @@ module nbf_tf_buffers
       assign codes_wr = code_wr[beam] && fill_q == 1'(buffer);
       assign codes_rd_row = rd1_q[beam] ? {idx1_q[beam], 1'b0} : {idx2_q[beam], 1'b1};
       assign bound_rd = rd1_q[beam] && rd_buffer1_q == 1'(buffer);
-      assign bound_wr_here = bound_wr[beam] && fill_q == 1'(buffer);
+      assign bound_wr_here = bound1_valid_q && bound1_beams_q[beam] && fill_q == 1'(buffer);
 
       nbf_sram_1p #(
           .DEPTH(CodeRows),
@@ -433,8 +309,8 @@ module nbf_tf_buffers
           .clk_i  (clk_i),
           .en_i   (bound_rd || bound_wr_here),
           .we_i   (bound_wr_here),
-          .addr_i (bound_wr_here ? bound_wr_row[beam] : idx1_q[beam]),
-          .wdata_i(BoundMemW'(bound_wr_data[beam])),
+          .addr_i (BoundRowW'(bound_wr_here ? bound1_word_q : idx1_q[beam][SegIdxW-1:FieldSelW])),
+          .wdata_i(bound1_row_data_q),
           .rdata_o(bound_rdata[buffer][beam])
       );
 
@@ -444,18 +320,20 @@ module nbf_tf_buffers
   end
 
   // Read data, registered at both macro outputs
-  logic [RowW-1:0] codes_low_q [NBEAM];
-  logic [BndW-1:0] bound_hold_q[NBEAM];
+  logic [RowW-1:0] codes_low_q[NBEAM];
+  logic [BndW-1:0] bound_row_q[NBEAM] [FieldsPerRow];
 
   always_ff @(posedge clk_i) begin
     for (int beam = 0; beam < NBEAM; beam++) begin
       if (rd2_q[beam]) begin
-        codes_low_q[beam]  <= codes_rdata[rd_buffer2_q][beam];
-        bound_hold_q[beam] <= bound_rdata[rd_buffer2_q][beam][BndW-1:0];
+        codes_low_q[beam] <= codes_rdata[rd_buffer2_q][beam];
+        for (int k = 0; k < FieldsPerRow; k++) begin
+          bound_row_q[beam][k] <= bound_rdata[rd_buffer2_q][beam][FieldW*k+:BndW];
+        end
       end
       if (rd3_q[beam]) begin
         seg_codes_o[EntryW*beam+:EntryW] <= {codes_rdata[rd_buffer3_q][beam], codes_low_q[beam]};
-        seg_bnd_o[BndW*beam+:BndW] <= bound_hold_q[beam];
+        seg_bnd_o[BndW*beam+:BndW] <= bound_row_q[beam][field3_q[beam]];
       end
     end
   end
@@ -468,18 +346,16 @@ module nbf_tf_buffers
     end
   end
 
-  assign busy_o = code1_valid_q || code2_valid_q || code3_low_q || code3_high_q || bound1_valid_q ||
-                  drain_on_q || read_pending_q || hold_step_q != 2'd0;
+  assign busy_o = code1_valid_q || code2_valid_q || code3_low_q || code3_high_q || bound1_valid_q;
 
   // Checks
   for (genvar beam = 0; beam < NBEAM; beam++) begin : g_check
     `NBF_ASSERT(OneRequestPerPeriod, seg_rd_i[beam] |=> !seg_rd_i[beam])
+    `NBF_ASSERT(ValidFourCyclesLater, seg_rd_i[beam] |-> ##4 seg_valid_o[beam])
+    `NBF_ASSERT(ValidOnlyOnRequest, seg_valid_o[beam] |-> $past(seg_rd_i[beam], 4))
   end
 
   `NBF_ASSERT(EntrySpacing, !(code2_valid_q && code3_low_q))
-  `NBF_ASSERT(DirectOrDrain, !(|(bound_direct & drain_beams_q) && drain_write))
-  `NBF_ASSERT(StashOneAccess, !(stash_write && stash_read))
-  `NBF_ASSERT(StashDrainedFirst, stash_write |-> !drain_on_q)
   `NBF_ASSERT(NoActivateWhileWriting, activate_i |-> !busy_o)
 
 endmodule

@@ -57,8 +57,6 @@ module nbf_tf_parser
     output logic               bnd_valid_o,
     output logic [        1:0] bnd_beam_o,
     output logic [SegIdxW-3:0] bnd_word_o,
-    output logic [        2:0] bnd_count_o,
-    output logic               bnd_last_o,
     output logic [ 4*BndW-1:0] bnd_fields_o
 );
 
@@ -480,10 +478,7 @@ module nbf_tf_parser
       for (int k = 0; k < FieldsPerWord; k++) begin
         bnd_fields_o[BndW*k+:BndW] <= field[k];
       end
-      bnd_count_o <= (s2_bnd_left_q > SegCntW'(FieldsPerWord)) ? 3'(FieldsPerWord) :
-                     3'(s2_bnd_left_q);
       bnd_word_o <= s2_count_q[SegIdxW-3:0];
-      bnd_last_o <= s2_count_q == bnd_last_q;
       bnd_beam_o <= s2_beam_q;
     end
   end
@@ -492,7 +487,7 @@ module nbf_tf_parser
   `NBF_ASSERT(CodePairs, code_valid_o |=> !code_valid_o)
   `NBF_ASSERT(SectionInRange,
               s2_valid_q && s2_kind_q == KindParam |-> s2_count_q < CountW'(param_len_q))
-  `NBF_ASSERT(BoundWordUsed, bnd_valid_o |-> bnd_count_o != '0)
+  `NBF_ASSERT(BoundWordUsed, s2_valid_q && s2_kind_q == KindBound |-> s2_bnd_left_q != '0)
   `NBF_ASSERT(SingleHalfBeam,
               single_half_q && s2_valid_q && s2_kind_q != KindHeader |-> s2_beam_q == '0)
 

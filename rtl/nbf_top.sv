@@ -70,7 +70,11 @@ module nbf_top
   logic [15:0]                  reg_stuck_run;
   logic [23:0]                  reg_watchdog;
   logic [ShiftW-1:0]            reg_out_shift;
+  // The register is 64 bits wide at every size, so a reduced build leaves the
+  // upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0]                  reg_ch_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumCoefs*CoefW-1:0]    coef;
 
   // Ingest
