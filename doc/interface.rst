@@ -391,7 +391,8 @@ Then, for each stored beam ``sb = 0 .. Bs-1``:
    by the two words (word ``2s`` is the low half). Codes of channels that are
    not stored are ignored.
 
-The last word holds the CRC-32 in bits 31:0 and zeros above. The CRC is the
+The last word holds the CRC-32 in bits 31:0 and zeros above. Any other value
+of the last word, including a set bit above bit 31, is a CRC mismatch. The CRC is the
 IEEE 802.3 CRC-32 as zlib computes it, over the bytes of all earlier words in
 address order. ``WORDS = 2 + Bs * (As + ceil(S/4) + 2S)``, at most 4866 for
 four full beams of 64 channels and 512 segments.

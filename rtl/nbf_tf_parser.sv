@@ -389,7 +389,9 @@ module nbf_tf_parser
     end
   end
 
-  assign crc_bad = s2_data_q[31:0] != ~crc_q;
+  // The upper half of the CRC word must be zero, so a flip there counts as
+  // corruption too
+  assign crc_bad = s2_data_q != {32'd0, ~crc_q};
 
   // Stage 3: verdicts
   logic format_bad;
