@@ -47,6 +47,13 @@ test-unit:
 test-top:
 	dv/run_top.sh $(BUILD)/top dv/tests/top_tests.txt
 
+# Targets measured at the top level
+accuracy:
+	dv/run_accuracy.sh $(BUILD)/accuracy
+
+delays:
+	python3 dv/py/accuracy.py delays --build $(BUILD)/delays
+
 clean:
 	rm -rf $(BUILD)
 

@@ -7,23 +7,13 @@ list=${2:?test list}
 known=${KNOWN:-dv/tests/known_failures.txt}
 jobs=${JOBS:-$(nproc)}
 
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1
-  --output-split 20000 +incdir+dv/tb)
-
-declare -A sizes=([full]="64 4" [reduced]="16 2")
-
 # Configurations named in the list
 mapfile -t cfgs < <(grep -v '^\s*#' "$list" | grep -o 'cfg=[a-z]*' | sort -u | cut -d= -f2)
 grep -v '^\s*#' "$list" | grep -v 'cfg=' | grep -q . && cfgs+=(full)
 mapfile -t cfgs < <(printf '%s\n' "${cfgs[@]}" | sort -u)
 
 for cfg in "${cfgs[@]}"; do
-  read -r nch nbeam <<<"${sizes[$cfg]}"
-  mkdir -p "$out/$cfg"
-  verilator "${vflags[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
-    -DNBF_TB_NCH="$nch" -DNBF_TB_NBEAM="$nbeam" -Mdir "$out/$cfg" -o Vnbf_tb \
-    >"$out/$cfg/build.log" 2>&1 || { tail -40 "$out/$cfg/build.log"; exit 1; }
+  dv/build_tb.sh "$out" "$cfg"
 done
 
 mkdir -p "$out/logs"
