@@ -164,7 +164,9 @@ swap the line's table, lane parameters, coefficient bank, channel enable mask
 and output shift become active, and the lanes preload their sample windows.
 
 A trigger at ``w1`` that comes before ``w0 + L + GAP`` aborts the running line.
-Its length becomes ``L' = w1 - w0 - GAP`` and it carries the ``ABORTED`` flag.
+Its length becomes ``L' = w1 - w0 - GAP``, and a valid line that is cut this
+way carries the ``ABORTED`` flag. An invalid line has no output to cut, so it
+keeps only its own flags.
 When ``L'`` is zero or less the line is empty. An empty line never swaps, its
 table fetch is cancelled if it has one, and it produces exactly one
 end-of-line beat with flags ``ABORTED`` and ``EMPTY``. The same rule applies

@@ -1,0 +1,805 @@
+// Line control: triggers, line queue, swap and compute timing, table fetch schedule
+//
+// Every counted trigger or watchdog retirement takes the next line number and
+// enters a 32-entry queue in trigger order. We swap each non-empty line at
+// w0 + LAG - GAP, compute it from w0 + LAG, and after its window has closed we
+// fold the channel masks into its flags and send its record from the queue
+// head in the next token. One table is fetched at a time, always for the oldest
+// line whose table is still open, and results are matched to lines by tag.
+module nbf_line_ctrl
+  import nbf_pkg::*;
+#(
+    parameter int unsigned NCH   = 64,
+    /* verilator lint_off UNUSEDPARAM */
+    // Line control does not depend on the beam count
+    parameter int unsigned NBEAM = 4
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                         clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion macro samples the reset synchronously in disable iff
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         enable_i,
+    input  logic                         commit_i,
+    input  logic                         stop_i,
+    input  frame_t                       frame_i,
+    input  logic          [        23:0] watchdog_i,
+    input  logic          [  ShiftW-1:0] out_shift_i,
+    input  logic                         locked_i,
+    input  logic                         phase_i,
+    input  logic          [   WidxW-1:0] period_i,
+    input  logic                         trig_i,
+    input  logic                         tf_busy_i,
+    input  logic                         tf_hdr_seen_i,
+    input  logic          [  WordsW-1:0] tf_remaining_i,
+    input  logic                         tf_result_valid_i,
+    input  fetch_result_t                tf_result_i,
+    output logic                         tf_start_o,
+    output logic          [AxiAddrW-1:0] tf_addr_o,
+    output line_cfg_t                    tf_cfg_o,
+    output logic          [   LineW-1:0] tf_tag_o,
+    output logic                         tf_cancel_o,
+    output logic                         tf_activate_o,
+    input  logic                         clamp_i,
+    input  logic          [     NCH-1:0] excluded_i,
+    input  logic          [     NCH-1:0] mask_sat_i,
+    input  logic          [     NCH-1:0] mask_stuck_i,
+    input  logic          [     NCH-1:0] mask_mis_i,
+    output logic                         health_swap_o,
+    output logic                         mask_query_o,
+    output logic          [    AgeW-1:0] mask_age_o,
+    output line_timing_t                 lt_o,
+    output line_cfg_t                    act_cfg_o,
+    output token_t                       tok_o,
+    output logic                         busy_o,
+    output logic                         frame_active_o,
+    output logic          [   LineW-1:0] next_line_o,
+    output logic                         last_valid_o,
+    output logic          [     NCH-1:0] last_sat_o,
+    output logic          [     NCH-1:0] last_stuck_o,
+    output logic          [     NCH-1:0] last_mis_o,
+    output logic          [     NCH-1:0] last_excl_o
+);
+
+  `include "nbf_assert.svh"
+
+  localparam int unsigned QueueIdxW = $clog2(LineQueueDepth);
+  localparam int unsigned QueuePtrW = QueueIdxW + 1;
+  localparam int unsigned AddrLsb = 3;
+  localparam int unsigned RepW = 15;
+  localparam int unsigned WatchdogW = 24;
+  localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
+  localparam logic [RepW-1:0] RepMax = '1;
+
+  typedef logic [QueuePtrW-1:0] queue_ptr_t;
+  typedef logic [QueueIdxW-1:0] queue_idx_t;
+  typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
+
+  // What the record of an entry is made of
+  typedef struct packed {
+    logic [RepW-1:0] rep_count;
+    logic rep_missing;
+    logic err_crc;
+    logic err_axi;
+    logic err_format;
+    logic not_ready;
+    logic missing;
+    logic aborted;
+    logic empty;
+    logic clamped;
+    logic channel_sat;
+    logic channel_fault;
+  } entry_status_t;
+
+  typedef struct packed {
+    logic [LineW-1:0] line_no;
+    logic [WidxW-1:0] w0;
+    line_cfg_t cfg;
+    table_addr_t addr;
+    entry_status_t status;
+    logic cut;
+    logic swap_pending;
+    logic table_open;
+    logic done;
+  } entry_t;
+
+  // Untriggered line whose fetch has started
+  typedef struct packed {
+    logic valid;
+    logic decided;
+    logic err_crc;
+    logic err_axi;
+    logic err_format;
+    line_cfg_t cfg;
+    table_addr_t addr;
+  } pending_t;
+
+  typedef struct packed {
+    logic [15:0] index;
+    table_addr_t addr;
+  } table_pos_t;
+
+  // Frame
+  logic frame_active_q, frame_active_d;
+  frame_t frame_q, frame_d;
+  logic [15:0] frame_last_q, frame_last_d;
+  table_pos_t table_q, table_d;
+  logic table_step_q, table_step_d;
+
+  // Triggers and watchdog
+  logic trig_prev_q;
+  logic trig_seen_q, trig_seen_d;
+  logic past_first_q;
+  logic [WatchdogW-1:0] watchdog_q, watchdog_d;
+
+  // Line queue
+  entry_t queue_q[LineQueueDepth];
+  entry_t queue_d[LineQueueDepth];
+  queue_ptr_t head_q, head_d;
+  queue_ptr_t tail_q, tail_d;
+  queue_ptr_t swap_ptr_q, swap_ptr_d;
+  queue_ptr_t fetch_ptr_q, fetch_ptr_d;
+  logic last_trig_valid_q, last_trig_valid_d;
+  queue_ptr_t last_trig_ptr_q, last_trig_ptr_d;
+  logic [LineW-1:0] next_line_q, next_line_d;
+
+  // Table fetch
+  pending_t pend_q, pend_d;
+  logic fetch_running_q, fetch_running_d;
+  logic [LineW-1:0] fetch_tag_q, fetch_tag_d;
+  logic [1:0] fetch_age_q, fetch_age_d;
+  logic good_valid_q, good_valid_d;
+  logic [LineW-1:0] good_tag_q, good_tag_d;
+  logic tf_start_q, tf_start_d;
+  logic [AxiAddrW-1:0] tf_addr_q, tf_addr_d;
+  line_cfg_t tf_cfg_q, tf_cfg_d;
+  logic [LineW-1:0] tf_tag_q, tf_tag_d;
+  logic tf_cancel_q, tf_cancel_d;
+
+  // Records and tokens
+  logic stage_valid_q, stage_valid_d;
+  status_rec_t stage_rec_q, stage_rec_d;
+
+  // Cycle decisions
+  logic trig_rise;
+  logic trig_allowed;
+  logic trig_counted;
+  logic trig_event;
+  logic retire_event;
+  logic swap_due;
+  logic swap_good;
+  logic result_match;
+  logic line_empty;
+  logic empty_merge;
+  logic retire_merge;
+  logic push_open;
+  logic early_cancel;
+  logic [WidxW-1:0] since_trigger;
+  logic [LenW+1:0] cut_limit;
+  logic [QueuePtrW-1:0] queue_count;
+  queue_ptr_t push_ptr;
+  queue_idx_t head_idx;
+  queue_idx_t tail_idx;
+  queue_idx_t tail_last_idx;
+  queue_idx_t tail_prev_idx;
+  queue_idx_t swap_idx;
+  queue_idx_t fetch_idx;
+  queue_idx_t cut_idx;
+  logic [LineW-1:0] swap_line;
+  logic [WidxW-1:0] swap_w0;
+  logic swap_pending;
+  logic [LineW-1:0] cut_line;
+  logic [WidxW-1:0] cut_w0;
+  logic [LenW-1:0] cut_length;
+  logic [RepW-1:0] cut_rep_count;
+  logic cut_done;
+  entry_t new_entry;
+
+  // Timing and window close
+  queue_idx_t run_slot;
+  logic timing_busy;
+  logic close_req;
+  logic close_valid_line;
+  queue_idx_t close_slot;
+  logic [AgeW-1:0] close_age;
+  logic [5:0] close_first;
+  logic [6:0] close_width;
+  logic close_clamped;
+  logic [NCH-1:0] close_excluded;
+  logic window_done;
+  queue_idx_t window_slot;
+  logic window_valid_line;
+  logic window_clamped;
+  logic window_channel_sat;
+  logic window_channel_fault;
+
+  // Table j + 1 by accumulation, wrapping to the base after the last table
+  function automatic table_pos_t table_advance(input table_pos_t pos, input table_addr_t base,
+                                               input table_addr_t stride, input logic [15:0] last);
+    table_pos_t next;
+    if (pos.index == last) begin
+      next.index = '0;
+      next.addr  = base;
+    end else begin
+      next.index = pos.index + 1'b1;
+      next.addr  = pos.addr + stride;
+    end
+    return next;
+  endfunction
+
+  function automatic status_rec_t entry_record(input logic [LineW-1:0] line_no,
+                                               input entry_status_t status);
+    status_rec_t rec;
+    rec                       = '0;
+    rec.line_no               = line_no;
+    rec.flags.table_crc       = status.err_crc;
+    rec.flags.table_axi       = status.err_axi;
+    rec.flags.table_format    = status.err_format;
+    rec.flags.table_not_ready = status.not_ready;
+    rec.flags.missing_trigger = status.missing;
+    rec.flags.aborted         = status.aborted;
+    rec.flags.empty           = status.empty;
+    rec.flags.delay_clamped   = status.clamped;
+    rec.flags.channel_sat     = status.channel_sat;
+    rec.flags.channel_fault   = status.channel_fault;
+    rec.rep_count             = LineW'(status.rep_count);
+    if (status.rep_count != '0) begin
+      rec.rep_flags.missing_trigger = status.rep_missing;
+      rec.rep_flags.aborted         = !status.rep_missing;
+      rec.rep_flags.empty           = !status.rep_missing;
+    end
+    return rec;
+  endfunction
+
+  assign trig_rise     = trig_i && !trig_prev_q;
+  assign trig_allowed  = enable_i && locked_i && ((period_i != '0) || past_first_q);
+  assign trig_counted  = trig_rise && trig_allowed && frame_active_q;
+  assign queue_count   = tail_q - head_q;
+  assign head_idx      = head_q[QueueIdxW-1:0];
+  assign tail_idx      = tail_q[QueueIdxW-1:0];
+  assign tail_last_idx = tail_idx - 1'b1;
+  assign tail_prev_idx = tail_idx - QueueIdxW'(2);
+  assign swap_idx      = swap_ptr_q[QueueIdxW-1:0];
+  assign fetch_idx     = fetch_ptr_q[QueueIdxW-1:0];
+  assign cut_idx       = last_trig_ptr_q[QueueIdxW-1:0];
+  assign swap_line     = queue_q[swap_idx].line_no;
+  assign swap_w0       = queue_q[swap_idx].w0;
+  assign swap_pending  = queue_q[swap_idx].swap_pending;
+  assign cut_line      = queue_q[cut_idx].line_no;
+  assign cut_w0        = queue_q[cut_idx].w0;
+  assign cut_length    = queue_q[cut_idx].cfg.length;
+  assign cut_rep_count = queue_q[cut_idx].status.rep_count;
+  assign cut_done      = queue_q[cut_idx].done;
+
+  always_comb begin
+    frame_active_d    = frame_active_q;
+    frame_d           = frame_q;
+    frame_last_d      = frame_last_q;
+    table_d           = table_q;
+    table_step_d      = 1'b0;
+    trig_seen_d       = trig_seen_q;
+    watchdog_d        = watchdog_q;
+    queue_d           = queue_q;
+    head_d            = head_q;
+    tail_d            = tail_q;
+    swap_ptr_d        = swap_ptr_q;
+    fetch_ptr_d       = fetch_ptr_q;
+    last_trig_valid_d = last_trig_valid_q;
+    last_trig_ptr_d   = last_trig_ptr_q;
+    next_line_d       = next_line_q;
+    pend_d            = pend_q;
+    fetch_running_d   = fetch_running_q;
+    fetch_tag_d       = fetch_tag_q;
+    fetch_age_d       = fetch_age_q;
+    good_valid_d      = good_valid_q;
+    good_tag_d        = good_tag_q;
+    tf_start_d        = 1'b0;
+    tf_addr_d         = tf_addr_q;
+    tf_cfg_d          = tf_cfg_q;
+    tf_tag_d          = tf_tag_q;
+    tf_cancel_d       = 1'b0;
+    stage_valid_d     = stage_valid_q;
+    stage_rec_d       = stage_rec_q;
+    trig_event        = 1'b0;
+    retire_event      = 1'b0;
+    swap_due          = 1'b0;
+    swap_good         = 1'b0;
+    line_empty        = 1'b0;
+    empty_merge       = 1'b0;
+    retire_merge      = 1'b0;
+    push_open         = 1'b0;
+    early_cancel      = 1'b0;
+    since_trigger     = '0;
+    cut_limit         = '0;
+    push_ptr          = tail_q;
+    new_entry         = '0;
+
+    // Table index consumed in the previous cycle
+    // The step is taken one cycle late to keep the address adder out of the trigger and commit paths.
+    // No index is consumed in that cycle because triggers and retirements come at ticks only and a
+    // fetch start waits for the step.
+    if (table_step_q) begin
+      table_d = table_advance(table_q, frame_q.base[AxiAddrW-1:AddrLsb],
+                              frame_q.stride[AxiAddrW-1:AddrLsb], frame_last_q);
+    end
+
+    // Channel flags of a closed window
+    if (window_done) begin
+      queue_d[window_slot].status.channel_sat   = window_channel_sat;
+      queue_d[window_slot].status.channel_fault = window_channel_fault;
+      if (window_valid_line) begin
+        queue_d[window_slot].status.clamped = window_clamped;
+        queue_d[window_slot].status.aborted = queue_q[window_slot].cut;
+      end
+      queue_d[window_slot].done = 1'b1;
+      if (last_trig_valid_q && (cut_idx == window_slot)) begin
+        last_trig_valid_d = 1'b0;
+      end
+    end
+
+    // Queue head to the record stage
+    if (!phase_i && (head_q != tail_q) && queue_q[head_idx].done) begin
+      stage_valid_d = 1'b1;
+      stage_rec_d   = entry_record(queue_q[head_idx].line_no, queue_q[head_idx].status);
+      head_d        = head_q + 1'b1;
+    end
+
+    // Fetch result
+    result_match = tf_result_valid_i && fetch_running_q && (tf_result_i.tag == fetch_tag_q);
+    if (result_match) begin
+      fetch_running_d = 1'b0;
+      if (tf_result_i.good) begin
+        good_valid_d = 1'b1;
+        good_tag_d   = tf_result_i.tag;
+      end
+      if (fetch_ptr_q == tail_q) begin
+        pend_d.decided    = 1'b1;
+        pend_d.err_crc    = tf_result_i.err_crc;
+        pend_d.err_axi    = tf_result_i.err_axi;
+        pend_d.err_format = tf_result_i.err_format;
+      end else begin
+        queue_d[fetch_idx].table_open        = 1'b0;
+        queue_d[fetch_idx].status.err_crc    = tf_result_i.err_crc;
+        queue_d[fetch_idx].status.err_axi    = tf_result_i.err_axi;
+        queue_d[fetch_idx].status.err_format = tf_result_i.err_format;
+        fetch_ptr_d                          = fetch_ptr_q + 1'b1;
+      end
+    end
+
+    // Commit and stop drop the table of the untriggered line
+    if (commit_i || stop_i) begin
+      if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
+        fetch_running_d = 1'b0;
+        tf_cancel_d     = 1'b1;
+      end
+      if (good_valid_d && (good_tag_d == next_line_q)) begin
+        good_valid_d = 1'b0;
+      end
+      pend_d     = '0;
+      watchdog_d = '0;
+      if (commit_i) begin
+        frame_active_d = 1'b1;
+        frame_d        = frame_i;
+        frame_last_d   = (frame_i.lines == '0) ? '0 : frame_i.lines - 1'b1;
+        table_d.index  = '0;
+        table_d.addr   = frame_i.base[AxiAddrW-1:AddrLsb];
+        table_step_d   = 1'b0;
+      end
+      if (stop_i) begin
+        frame_active_d = 1'b0;
+      end
+    end
+
+    if (!phase_i) begin
+      trig_seen_d = trig_counted;
+    end else begin
+      trig_seen_d = 1'b0;
+
+      // Table activated at the end of the swap period
+      if (lt_o.activate) begin
+        good_valid_d = 1'b0;
+      end
+
+      // Swap of the oldest unswapped line in the next period
+      swap_due = (swap_ptr_q != tail_q) && swap_pending && ((period_i - swap_w0) >= SwapLead);
+      if (swap_due) begin
+        swap_good                      = good_valid_d && (good_tag_d == swap_line);
+        queue_d[swap_idx].swap_pending = 1'b0;
+        queue_d[swap_idx].table_open   = 1'b0;
+        if (!swap_good) begin
+          if (!(queue_d[swap_idx].status.err_crc || queue_d[swap_idx].status.err_axi ||
+                queue_d[swap_idx].status.err_format)) begin
+            queue_d[swap_idx].status.not_ready = 1'b1;
+          end
+          if (fetch_running_d && (fetch_tag_q == swap_line)) begin
+            fetch_running_d = 1'b0;
+            tf_cancel_d     = 1'b1;
+          end
+        end
+        if (fetch_ptr_d == swap_ptr_q) begin
+          fetch_ptr_d = swap_ptr_q + 1'b1;
+        end
+        swap_ptr_d = swap_ptr_q + 1'b1;
+      end
+
+      // Trigger
+      trig_event = (trig_seen_q || trig_rise) && trig_allowed && frame_active_d;
+      if (trig_event) begin
+        // Cut the newest triggered line
+        since_trigger = period_i - cut_w0;
+        cut_limit     = (LenW + 2)'(cut_length) + (LenW + 2)'(Gap);
+        if (last_trig_valid_q && !cut_done && ((LenW + 2)'(since_trigger) < cut_limit)) begin
+          if (since_trigger <= WidxW'(Gap)) begin
+            line_empty = 1'b1;
+          end else begin
+            queue_d[cut_idx].cfg.length = LenW'(since_trigger - WidxW'(Gap));
+            queue_d[cut_idx].cut        = 1'b1;
+          end
+        end
+
+        // An empty line gives up its table and joins the entry before it
+        if (line_empty) begin
+          if (fetch_running_d && (fetch_tag_q == cut_line)) begin
+            fetch_running_d = 1'b0;
+            tf_cancel_d     = 1'b1;
+          end
+          if (good_valid_d && (good_tag_d == cut_line)) begin
+            good_valid_d = 1'b0;
+          end
+          empty_merge = (last_trig_ptr_q == tail_q - 1'b1) && (cut_rep_count == '0) &&
+                        (queue_count >= QueuePtrW'(2)) &&
+                        ((queue_q[tail_prev_idx].status.rep_count == '0) ||
+                         !queue_q[tail_prev_idx].status.rep_missing) &&
+                        (queue_q[tail_prev_idx].status.rep_count != RepMax);
+          if (empty_merge) begin
+            queue_d[tail_prev_idx].status.rep_count   = queue_q[tail_prev_idx].status.rep_count + 1'b1;
+            queue_d[tail_prev_idx].status.rep_missing = 1'b0;
+            push_ptr = tail_q - 1'b1;
+            if (swap_ptr_d == tail_q) begin
+              swap_ptr_d = push_ptr;
+            end
+            if (fetch_ptr_d == tail_q) begin
+              fetch_ptr_d = push_ptr;
+            end
+          end else begin
+            queue_d[cut_idx].status.empty      = 1'b1;
+            queue_d[cut_idx].status.aborted    = 1'b1;
+            queue_d[cut_idx].status.err_crc    = 1'b0;
+            queue_d[cut_idx].status.err_axi    = 1'b0;
+            queue_d[cut_idx].status.err_format = 1'b0;
+            queue_d[cut_idx].status.not_ready  = 1'b0;
+            queue_d[cut_idx].swap_pending      = 1'b0;
+            queue_d[cut_idx].table_open        = 1'b0;
+            queue_d[cut_idx].done              = 1'b1;
+            if (fetch_ptr_d == last_trig_ptr_q) begin
+              fetch_ptr_d = last_trig_ptr_q + 1'b1;
+            end
+          end
+        end
+
+        // New line from the pending descriptor, or from the frame
+        new_entry.line_no      = next_line_q;
+        new_entry.w0           = period_i;
+        new_entry.swap_pending = 1'b1;
+        if (pend_d.valid) begin
+          new_entry.cfg               = pend_d.cfg;
+          new_entry.addr              = pend_d.addr;
+          new_entry.status.err_crc    = pend_d.err_crc;
+          new_entry.status.err_axi    = pend_d.err_axi;
+          new_entry.status.err_format = pend_d.err_format;
+          push_open                   = !pend_d.decided;
+        end else begin
+          new_entry.cfg = frame_d.cfg;
+          new_entry.addr = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
+          table_step_d = 1'b1;
+          push_open = 1'b1;
+        end
+
+        // Too little time left before the swap to finish the fetch
+        early_cancel = pend_d.valid && !pend_d.decided && fetch_running_d &&
+                       (fetch_age_q == 2'd3) && tf_hdr_seen_i &&
+                       (tf_remaining_i > WordsW'(CancelWords));
+        if (early_cancel) begin
+          fetch_running_d = 1'b0;
+          tf_cancel_d     = 1'b1;
+          push_open       = 1'b0;
+        end
+        new_entry.table_open = push_open;
+        queue_d[push_ptr[QueueIdxW-1:0]] = new_entry;
+        tail_d = push_ptr + 1'b1;
+        if (!push_open && (fetch_ptr_d == push_ptr)) begin
+          fetch_ptr_d = push_ptr + 1'b1;
+        end
+        next_line_d       = next_line_q + 1'b1;
+        pend_d            = '0;
+        last_trig_valid_d = 1'b1;
+        last_trig_ptr_d   = push_ptr;
+        watchdog_d        = '0;
+      end else if (frame_active_q && locked_i && !commit_i && !stop_i) begin
+        // Watchdog retires the untriggered line
+        retire_merge = (queue_count != '0) &&
+                       ((queue_q[tail_last_idx].status.rep_count == '0) ||
+                        queue_q[tail_last_idx].status.rep_missing) &&
+                       (queue_q[tail_last_idx].status.rep_count != RepMax);
+        retire_event = (watchdog_i != '0) && (watchdog_q + 1'b1 >= watchdog_i) &&
+                       (retire_merge || (queue_count < QueuePtrW'(LineQueueDepth)));
+        if (retire_event) begin
+          if (pend_d.valid) begin
+            if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
+              fetch_running_d = 1'b0;
+              tf_cancel_d     = 1'b1;
+            end
+            if (good_valid_d && (good_tag_d == next_line_q)) begin
+              good_valid_d = 1'b0;
+            end
+          end else begin
+            table_step_d = 1'b1;
+          end
+          if (retire_merge) begin
+            queue_d[tail_last_idx].status.rep_count   = queue_q[tail_last_idx].status.rep_count + 1'b1;
+            queue_d[tail_last_idx].status.rep_missing = 1'b1;
+          end else begin
+            new_entry.line_no        = next_line_q;
+            new_entry.status.missing = 1'b1;
+            new_entry.done           = 1'b1;
+            queue_d[tail_idx]        = new_entry;
+            tail_d                   = tail_q + 1'b1;
+            if (fetch_ptr_d == tail_q) begin
+              fetch_ptr_d = tail_q + 1'b1;
+            end
+          end
+          next_line_d = next_line_q + 1'b1;
+          pend_d      = '0;
+          watchdog_d  = '0;
+        end else if (watchdog_q != '1) begin
+          watchdog_d = watchdog_q + 1'b1;
+        end
+      end
+
+      stage_valid_d = 1'b0;
+    end
+
+    // Fetch start, never in a cycle that changed the queue or the frame
+    if (!fetch_running_q && !good_valid_q && !commit_i && !stop_i &&
+        !(phase_i && (swap_due || trig_event || retire_event || lt_o.activate))) begin
+      if (fetch_ptr_q != tail_q) begin
+        if (queue_q[fetch_idx].table_open) begin
+          tf_start_d = 1'b1;
+          tf_addr_d  = {queue_q[fetch_idx].addr, AddrLsb'(0)};
+          tf_cfg_d   = queue_q[fetch_idx].cfg;
+          tf_tag_d   = queue_q[fetch_idx].line_no;
+        end
+      end else if (frame_active_q && !pend_q.valid && !table_step_q) begin
+        tf_start_d = 1'b1;
+        tf_addr_d = {table_q.addr, AddrLsb'(0)};
+        tf_cfg_d = frame_q.cfg;
+        tf_tag_d = next_line_q;
+        pend_d = '0;
+        pend_d.valid = 1'b1;
+        pend_d.cfg = frame_q.cfg;
+        pend_d.addr = table_q.addr;
+        table_step_d = 1'b1;
+      end
+    end
+    if (tf_start_d) begin
+      fetch_running_d = 1'b1;
+      fetch_tag_d     = tf_tag_d;
+      fetch_age_d     = '0;
+    end else if (fetch_running_q && (fetch_age_q != 2'd3)) begin
+      fetch_age_d = fetch_age_q + 1'b1;
+    end
+
+    // Step the swap and fetch pointers over entries that need nothing
+    if (!(phase_i && (trig_event || retire_event))) begin
+      if ((swap_ptr_d == swap_ptr_q) && (swap_ptr_q != tail_q) && !swap_pending) begin
+        swap_ptr_d = swap_ptr_q + 1'b1;
+      end
+      if ((fetch_ptr_d == fetch_ptr_q) && (fetch_ptr_q != tail_q) &&
+          !queue_q[fetch_idx].table_open) begin
+        fetch_ptr_d = fetch_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // No trigger in period 0 after the lock, whose line would need a tap before the first sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_first_q <= 1'b0;
+    end else if (!locked_i) begin
+      past_first_q <= 1'b0;
+    end else if (phase_i && (period_i != '0)) begin
+      past_first_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_active_q    <= 1'b0;
+      frame_q           <= '0;
+      frame_last_q      <= '0;
+      table_q           <= '0;
+      table_step_q      <= 1'b0;
+      trig_prev_q       <= 1'b0;
+      trig_seen_q       <= 1'b0;
+      watchdog_q        <= '0;
+      queue_q           <= '{default: '0};
+      head_q            <= '0;
+      tail_q            <= '0;
+      swap_ptr_q        <= '0;
+      fetch_ptr_q       <= '0;
+      last_trig_valid_q <= 1'b0;
+      last_trig_ptr_q   <= '0;
+      next_line_q       <= '0;
+      pend_q            <= '0;
+      fetch_running_q   <= 1'b0;
+      fetch_tag_q       <= '0;
+      fetch_age_q       <= '0;
+      good_valid_q      <= 1'b0;
+      good_tag_q        <= '0;
+      tf_start_q        <= 1'b0;
+      tf_addr_q         <= '0;
+      tf_cfg_q          <= '0;
+      tf_tag_q          <= '0;
+      tf_cancel_q       <= 1'b0;
+      stage_valid_q     <= 1'b0;
+      stage_rec_q       <= '0;
+    end else begin
+      frame_active_q    <= frame_active_d;
+      frame_q           <= frame_d;
+      frame_last_q      <= frame_last_d;
+      table_q           <= table_d;
+      table_step_q      <= table_step_d;
+      trig_prev_q       <= trig_i;
+      trig_seen_q       <= trig_seen_d;
+      watchdog_q        <= watchdog_d;
+      queue_q           <= queue_d;
+      head_q            <= head_d;
+      tail_q            <= tail_d;
+      swap_ptr_q        <= swap_ptr_d;
+      fetch_ptr_q       <= fetch_ptr_d;
+      last_trig_valid_q <= last_trig_valid_d;
+      last_trig_ptr_q   <= last_trig_ptr_d;
+      next_line_q       <= next_line_d;
+      pend_q            <= pend_d;
+      fetch_running_q   <= fetch_running_d;
+      fetch_tag_q       <= fetch_tag_d;
+      fetch_age_q       <= fetch_age_d;
+      good_valid_q      <= good_valid_d;
+      good_tag_q        <= good_tag_d;
+      tf_start_q        <= tf_start_d;
+      tf_addr_q         <= tf_addr_d;
+      tf_cfg_q          <= tf_cfg_d;
+      tf_tag_q          <= tf_tag_d;
+      tf_cancel_q       <= tf_cancel_d;
+      stage_valid_q     <= stage_valid_d;
+      stage_rec_q       <= stage_rec_d;
+    end
+  end
+
+  nbf_line_timing #(
+      .NCH  (NCH),
+      .SlotW(QueueIdxW)
+  ) u_timing (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .out_shift_i       (out_shift_i),
+      .clamp_i           (clamp_i),
+      .excluded_i        (excluded_i),
+      .swap_i            (swap_due),
+      .swap_good_i       (swap_good),
+      .swap_slot_i       (swap_idx),
+      .swap_line_i       (swap_line),
+      .swap_w0_i         (swap_w0),
+      .swap_cfg_i        (queue_q[swap_idx].cfg),
+      .run_slot_o        (run_slot),
+      .run_length_i      (queue_q[run_slot].cfg.length),
+      .rec_valid_i       (stage_valid_q),
+      .rec_i             (stage_rec_q),
+      .lt_o              (lt_o),
+      .act_cfg_o         (act_cfg_o),
+      .tok_o             (tok_o),
+      .health_swap_o     (health_swap_o),
+      .tf_activate_o     (tf_activate_o),
+      .close_o           (close_req),
+      .close_valid_line_o(close_valid_line),
+      .close_slot_o      (close_slot),
+      .close_age_o       (close_age),
+      .close_first_o     (close_first),
+      .close_width_o     (close_width),
+      .close_clamped_o   (close_clamped),
+      .close_excluded_o  (close_excluded),
+      .busy_o            (timing_busy)
+  );
+
+  nbf_line_window #(
+      .NCH  (NCH),
+      .SlotW(QueueIdxW)
+  ) u_window (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .phase_i             (phase_i),
+      .close_i             (close_req),
+      .close_valid_line_i  (close_valid_line),
+      .close_slot_i        (close_slot),
+      .close_age_i         (close_age),
+      .close_first_i       (close_first),
+      .close_width_i       (close_width),
+      .close_clamped_i     (close_clamped),
+      .close_excluded_i    (close_excluded),
+      .excluded_i          (excluded_i),
+      .mask_sat_i          (mask_sat_i),
+      .mask_stuck_i        (mask_stuck_i),
+      .mask_mis_i          (mask_mis_i),
+      .mask_query_o        (mask_query_o),
+      .mask_age_o          (mask_age_o),
+      .done_o              (window_done),
+      .done_slot_o         (window_slot),
+      .done_valid_line_o   (window_valid_line),
+      .done_clamped_o      (window_clamped),
+      .done_channel_sat_o  (window_channel_sat),
+      .done_channel_fault_o(window_channel_fault),
+      .last_valid_o        (last_valid_o),
+      .last_sat_o          (last_sat_o),
+      .last_stuck_o        (last_stuck_o),
+      .last_mis_o          (last_mis_o),
+      .last_excl_o         (last_excl_o)
+  );
+
+  assign tf_start_o = tf_start_q;
+  assign tf_addr_o = tf_addr_q;
+  assign tf_cfg_o = tf_cfg_q;
+  assign tf_tag_o = tf_tag_q;
+  assign tf_cancel_o = tf_cancel_q;
+  assign frame_active_o = frame_active_q;
+  assign next_line_o = next_line_q;
+  assign busy_o         = (head_q != tail_q) || stage_valid_q || fetch_running_q || tf_busy_i ||
+                          timing_busy;
+
+`ifndef SYNTHESIS
+  // Bookkeeping for the record and swap order checks
+  logic [LineW-1:0] rec_expect_q;
+  logic [LineW-1:0] swap_last_q;
+  logic swap_seen_q;
+  logic [LineW-1:0] swap_step;
+  assign swap_step = swap_line - swap_last_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_expect_q <= '0;
+      swap_last_q  <= '0;
+      swap_seen_q  <= 1'b0;
+    end else begin
+      if (phase_i && stage_valid_q) begin
+        rec_expect_q <= rec_expect_q + stage_rec_q.rep_count + 1'b1;
+      end
+      if (phase_i && swap_due) begin
+        swap_last_q <= swap_line;
+        swap_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  `NBF_ASSERT(RecordInOrder, !(phase_i && stage_valid_q) || (stage_rec_q.line_no == rec_expect_q))
+  `NBF_ASSERT(EveryLineRecorded,
+              !((head_q == tail_q) && !stage_valid_q) || (rec_expect_q == next_line_q))
+  `NBF_ASSERT(SwapsInOrder,
+              !(phase_i && swap_due && swap_seen_q) || ((swap_step != '0) && !swap_step[LineW-1]))
+  `NBF_ASSERT(SwapOnTime, !(phase_i && swap_due) || ((period_i - swap_w0) == SwapLead))
+`endif
+
+  `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
+  `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
+  `NBF_ASSERT(FetchPtrInQueue, (fetch_ptr_q - head_q) <= queue_count)
+  `NBF_ASSERT(OneTablePending, !(fetch_running_q && good_valid_q))
+  `NBF_ASSERT(
+      FetchOwnsEntry,
+      !(fetch_running_q && (fetch_ptr_q != tail_q)) || (queue_q[fetch_idx].table_open && (queue_q[fetch_idx].line_no == fetch_tag_q)))
+  `NBF_ASSERT(
+      PendingFetchRuns,
+      !(pend_q.valid && !pend_q.decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line_q)))
+  `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
+  `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_step_d && !commit_i))
+  `NBF_ASSERT(StageConsumed, !(!phase_i && stage_valid_q))
+
+endmodule
