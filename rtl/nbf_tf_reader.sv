@@ -64,7 +64,6 @@ module nbf_tf_reader
   logic                   arvalid_q;
   logic [   AxiAddrW-1:0] araddr_q;
   logic [            7:0] arlen_q;
-  logic                   rready_q;
 
   logic                   beat_fire;
   logic                   own_beat;
@@ -79,7 +78,7 @@ module nbf_tf_reader
   logic [ BeatCountW-1:0] discard_beats_d;
 
   // Beat classification
-  assign beat_fire = m_axi_rvalid_i & rready_q;
+  assign beat_fire = m_axi_rvalid_i & m_axi_rready_o;
   assign discard_beat = beat_fire & (discard_beats_q != '0);
   assign own_beat = beat_fire & (discard_beats_q == '0);
   assign burst_done = beat_fire & m_axi_rlast_i;
@@ -117,12 +116,10 @@ module nbf_tf_reader
       own_beats_q <= '0;
       discard_beats_q <= '0;
       bursts_q <= '0;
-      rready_q <= 1'b0;
     end else begin
       own_beats_q <= own_beats_d;
       discard_beats_q <= discard_beats_d;
       bursts_q <= bursts_q + BurstCountW'(issue) - BurstCountW'(burst_done);
-      rready_q <= 1'b1;
     end
   end
 
@@ -180,7 +177,9 @@ module nbf_tf_reader
   assign m_axi_arburst_o = BurstIncr;
   assign m_axi_arid_o = 1'b0;
   assign m_axi_arvalid_o = arvalid_q;
-  assign m_axi_rready_o = rready_q;
+  // Ready follows the synchronized reset itself, so it is high from the very
+  // first cycle out of reset and never waits for a flop
+  assign m_axi_rready_o = rst_ni;
 
   assign beat_o = own_beat;
   assign beat_index_o = received_q;
