@@ -54,6 +54,11 @@ accuracy:
 delays:
 	python3 dv/py/accuracy.py delays --build $(BUILD)/delays
 
+# Planted test bugs of the units listed in dv/mutants/in_ci.txt
+.PHONY: mutants
+mutants:
+	MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh --ci
+
 clean:
 	rm -rf $(BUILD)
 

@@ -121,7 +121,8 @@ requests segment ``seg_idx[b]`` with ``seg_rd[b]`` in a phase 0 cycle, and
 ``seg_bnd[b]`` and ``seg_codes[b]`` are valid with ``seg_valid[b]`` for one
 cycle in phase 0 of the period after next (four cycles later). The active
 buffer changes at the activate tick. ``seg_count`` is the active table's
-segment count.
+segment count. The delay generator requests entries only from a line's
+activate tick to its last compute, so an idle block makes no buffer reads.
 
 Delays and windows
 ------------------

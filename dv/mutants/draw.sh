@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Draw mutant lines: dv/mutants/draw.sh [seed [lines per class]]
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+helper=dv/mutants/mutate.py
+top_list=dv/tests/top_tests.txt
+seed=${1:-nagoya}
+per_class=${2:-15}
+
+# Units are the module files. The package, the top level, the SRAM wrappers and
+# the reset synchronizer carry no logic of their own to mutate.
+mapfile -t files < <(ls rtl/*.sv | grep -vE '/nbf_(pkg|top|sram_1p|sram_2p|rst_sync)\.sv$')
+
+# The table is written once. A later draw needs a seed of its own and only
+# appends rows with new ids, skipping lines that already have a row.
+first_id=1
+taken=""
+new_table=1
+if [[ -f $table ]]; then
+  new_table=0
+  if [[ $# -eq 0 ]] || grep -q "^# draw seed=$seed " "$table"; then
+    echo "$table exists. Give a seed not used before to add rows." >&2
+    exit 1
+  fi
+  last=$(grep -v '^#' "$table" | tail -n +2 | cut -f1 | tr -d m | sort -n | tail -1)
+  first_id=$((10#${last:-0} + 1))
+  taken=$(grep -v '^#' "$table" | tail -n +2 | cut -f3,4)
+fi
+
+candidates=$(python3 "$helper" lines "${files[@]}")
+if [[ -n $taken ]]; then
+  candidates=$(awk -F'\t' 'NR == FNR { seen[$1 FS $2] = 1; next } !(($2 FS $3) in seen)' \
+    <(echo "$taken") <(echo "$candidates"))
+fi
+
+drawn=""
+for class in control datapath; do
+  lines=$(awk -F'\t' -v class="$class" '$4 == class' <<<"$candidates" |
+    shuf --random-source=<(yes "$seed-$class") |
+    python3 "$helper" spread "$per_class")
+  drawn+=$(sort -t$'\t' -k2,2 -k3,3n <<<"$lines")$'\n'
+done
+
+rows=$(python3 "$helper" pick --seed "$seed" --first-id "$first_id" --top-list "$top_list" \
+  <<<"${drawn%$'\n'}")
+count=$(grep -c . <<<"$rows")
+last_id=$((first_id + count - 1))
+
+{
+  if [[ $new_table -eq 1 ]]; then
+    echo "# Every row is a deliberate test bug. It is applied only to a copy of the RTL under"
+    echo "# build/mutants, never to rtl/. Rows are never edited. A row leaves only when it does"
+    echo "# not build or its line is gone, and later draws only add rows."
+  fi
+  printf '# draw seed=%s lines=%d ids=m%02d-m%02d\n' "$seed" "$count" "$first_id" "$last_id"
+  if [[ $new_table -eq 1 ]]; then
+    printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
+  fi
+  echo "$rows"
+} >>"$table"
+
+echo "added $count rows to $table"
