@@ -18,10 +18,11 @@ package tb_delay_gen_pkg;
     ProfileClamp,
     ProfileShort,
     ProfileEmpty,
-    ProfileRandom
+    ProfileRandom,
+    ProfileTiny
   } profile_e;
 
-  localparam int NumProfiles = 6;
+  localparam int NumProfiles = 7;
 
   typedef struct {
     bit used;
@@ -54,6 +55,9 @@ package tb_delay_gen_pkg;
       this.profile = profile;
       beams_log2   = $urandom_range(0, 2);
       gap          = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 6) : 0;
+      if (profile == ProfileTiny && $urandom_range(0, 1) == 0) begin
+        gap = $urandom_range(1, 12);
+      end
       make_table();
       make_writes();
     endfunction
@@ -94,6 +98,10 @@ package tb_delay_gen_pkg;
           length = $urandom_range(10, 120);
           segs   = 0;
         end
+        ProfileTiny: begin
+          length = $urandom_range(1, 2);
+          segs   = $urandom_range(3, 40);
+        end
         default: begin
           length = $urandom_range(1, 1400);
           segs   = $urandom_range(0, MaxSegs);
@@ -117,6 +125,7 @@ package tb_delay_gen_pkg;
     // Strictly increasing boundaries of one beam, with the shared run and edges
     function void make_bounds(int b, int run_start, int run_len, bit edges);
       bit taken[int];
+      int lowest;
       int near_limit;
       int value;
       int s;
@@ -132,12 +141,14 @@ package tb_delay_gen_pkg;
         taken[length+1] = 1;
       end
 
+      // Tiny lines keep every boundary past the end, so no entry is ever used
+      lowest     = (profile == ProfileTiny) ? length + 1 : 1;
       near_limit = length + 32;
       while (taken.num() < segs) begin
         if ($urandom_range(0, 9) < 8 && near_limit > 4 * segs) begin
-          value = $urandom_range(1, near_limit);
+          value = $urandom_range(lowest, near_limit);
         end else begin
-          value = $urandom_range(1, MaxBnd);
+          value = $urandom_range(lowest, MaxBnd);
         end
         taken[value] = 1;
       end
@@ -327,6 +338,7 @@ package tb_delay_gen_pkg;
     line_cfg_t cfg;
     bit finished;
     int idle_periods;
+    bit reads_allowed;
 
     // Lane parameter bus
     int send;
@@ -361,6 +373,7 @@ package tb_delay_gen_pkg;
     int stale_returns;
     int tau_checks;
     int step_checks;
+    int idle_checks;
 
     function new(dg_vif_t vif, int num_lines);
       this.vif       = vif;
@@ -538,6 +551,14 @@ package tb_delay_gen_pkg;
         clamps_seen++;
       end
 
+      // No reads between lines
+      if (!reads_allowed) begin
+        idle_checks++;
+        if (vif.seg_rd_o != '0) begin
+          error($sformatf("segment read %b outside a line", vif.seg_rd_o));
+        end
+      end
+
       for (int b = 0; b < NBEAM; b++) begin
         int idx;
         if (!vif.seg_rd_o[b]) continue;
@@ -610,7 +631,14 @@ package tb_delay_gen_pkg;
     endfunction
 
     function void close_line();
-      if (cur < 0) return;
+      // Errors before the first activate belong to no line
+      if (cur < 0) begin
+        if (errors != 0) begin
+          failed++;
+          $display("FAIL before the first line: %0d errors", errors);
+        end
+        return;
+      end
       if (clamps_seen != clamps_expected) begin
         error($sformatf("%0d clamp pulses, expected %0d", clamps_seen, clamps_expected));
       end
@@ -675,6 +703,10 @@ package tb_delay_gen_pkg;
       end
       if (phase && lt.activate) begin
         activate();
+        reads_allowed = 1;
+      end
+      if (phase && lt.compute && lt.last) begin
+        reads_allowed = 0;
       end
       if (phase && lt.compute) begin
         foreach (tau[l]) tau[l] = tau_next[l];
@@ -704,12 +736,13 @@ package tb_delay_gen_pkg;
                updates, clamp_low, clamp_high, longest_run);
       $display("coverage: %0d boundaries at the last index, %0d at the length, %0d stale returns",
                edge_applied, edge_skipped, stale_returns);
-      $display("checks: %0d delays, %0d steps", tau_checks, step_checks);
+      $display("checks: %0d delays, %0d steps, %0d cycles between lines", tau_checks, step_checks,
+               idle_checks);
       if (clamp_low == 0 || clamp_high == 0) missing++;
       if (longest_run < 256) missing++;
       if (edge_applied == 0 || edge_skipped == 0) missing++;
       if (passed + failed != num_lines) missing++;
-      if (tau_checks == 0 || step_checks == 0) missing++;
+      if (tau_checks == 0 || step_checks == 0 || idle_checks == 0) missing++;
       return missing;
     endfunction
   endclass
