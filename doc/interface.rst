@@ -296,7 +296,12 @@ response codes.
 
 Lane parameters are written into the next-line set as they arrive, and the
 table is good when the CRC matches and every check passed. A line is valid
-only if its own table was good before its swap. The fetch of a line is
+only if its own table was good before its swap. The CRC check and the line's
+decision take a few cycles after the last word, so a table is in time when its
+last word is accepted on the read channel at least 6 cycles (3 sample periods)
+before the swap period begins. A last word accepted 4 cycles or fewer before
+the swap period, or later, leaves the line ``TABLE_NOT_READY``. The outcome at
+exactly 5 cycles is not specified. The fetch of a line is
 cancelled
 
 - when the line becomes empty,

@@ -24,6 +24,8 @@ run_one() {
   for a in "$@"; do
     case $a in
       cfg=*) cfg=${a#cfg=} ;;
+      +CASE=/*) args+=("$a") ;;
+      +CASE=*) args+=("+CASE=$PWD/${a#+CASE=}") ;;
       *) args+=("$a") ;;
     esac
   done

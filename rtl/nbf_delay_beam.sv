@@ -170,7 +170,8 @@ module nbf_delay_beam
   // Entries are never late
   `NBF_ASSERT(
       EntryReady,
-      !phase_i && compute_i && !last_i && (held_q != '0 || rd_idx_q < seg_count_i) |-> ready_q != '0)
+      !phase_i && compute_i && !last_i && run_i && (held_q != '0 || rd_idx_q < seg_count_i)
+      |-> ready_q != '0)
   `NBF_ASSERT(BoundaryAhead,
               phase_i && compute_i && !last_i && ready_q != '0 |-> {1'b0, bnd_q[0]} >= target_i)
   /* verilator lint_on SYNCASYNCNET */

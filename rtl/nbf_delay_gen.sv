@@ -101,7 +101,7 @@ module nbf_delay_gen
         .rst_ni     (rst_ni),
         .phase_i    (phase_i),
         .activate_i (activate),
-        .run_i      (run_q),
+        .run_i      (run_q & beam_in_use[b]),
         .compute_i  (lt_i.compute),
         .last_i     (lt_i.last),
         .target_i   (target),

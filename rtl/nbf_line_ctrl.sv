@@ -128,6 +128,9 @@ module nbf_line_ctrl
   logic table_step_q, table_step_d;
 
   // Triggers and watchdog
+  // The ingest registers the ADC words once, so the trigger is registered
+  // once too to keep it in the sample period of the words beside it
+  logic trig_q;
   logic trig_prev_q;
   logic trig_seen_q, trig_seen_d;
   logic past_first_q;
@@ -252,7 +255,7 @@ module nbf_line_ctrl
     return rec;
   endfunction
 
-  assign trig_rise     = trig_i && !trig_prev_q;
+  assign trig_rise     = trig_q && !trig_prev_q;
   assign trig_allowed  = enable_i && locked_i && ((period_i != '0) || past_first_q);
   assign trig_counted  = trig_rise && trig_allowed && frame_active_q;
   assign queue_count   = tail_q - head_q;
@@ -620,6 +623,7 @@ module nbf_line_ctrl
       frame_last_q      <= '0;
       table_q           <= '0;
       table_step_q      <= 1'b0;
+      trig_q            <= 1'b0;
       trig_prev_q       <= 1'b0;
       trig_seen_q       <= 1'b0;
       watchdog_q        <= '0;
@@ -650,7 +654,8 @@ module nbf_line_ctrl
       frame_last_q      <= frame_last_d;
       table_q           <= table_d;
       table_step_q      <= table_step_d;
-      trig_prev_q       <= trig_i;
+      trig_q            <= trig_i;
+      trig_prev_q       <= trig_q;
       trig_seen_q       <= trig_seen_d;
       watchdog_q        <= watchdog_d;
       queue_q           <= queue_d;

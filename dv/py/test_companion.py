@@ -427,7 +427,9 @@ def test_units_are_tiered():
 def test_committed_cases_are_current():
     with tempfile.TemporaryDirectory() as folder:
         gen_cases.generate(folder)
-        kept = {name for name in os.listdir(accuracy.CASES) if name != "README.md"}
+        # Case folders written by hand for the testbench sit beside the generated files
+        kept = {name for name in os.listdir(accuracy.CASES)
+                if name != "README.md" and not os.path.isdir(os.path.join(accuracy.CASES, name))}
         assert kept == set(os.listdir(folder)), "file list differs, run gen_cases.py"
         for name in sorted(os.listdir(folder)):
             with open(os.path.join(folder, name)) as fresh, open(os.path.join(accuracy.CASES, name)) as kept:

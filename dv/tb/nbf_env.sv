@@ -1,0 +1,416 @@
+// Testbench environment with the components, register helpers, line planning and the run
+class nbf_frame;
+  bit [31:0] base;
+  bit [31:0] stride;
+  int lines = 1;
+  int beams_log2 = 2;
+  bit half;
+  int first;
+  int width = 64;
+  int length = 1024;
+  nbf_table_spec tables[$];
+endclass
+
+typedef struct {
+  int index;
+  bit [11:0] addr;
+  bit [31:0] data;
+} nbf_action_t;
+
+class nbf_env;
+  virtual nbf_ctl_if ctl;
+  virtual nbf_apb_if apb_vif;
+  string test;
+  int seed;
+  nbf_rng rng;
+  nbf_model model;
+  nbf_adc_driver adc;
+  nbf_trig_driver trig;
+  nbf_apb_driver apb;
+  nbf_axi_mem mem;
+  nbf_axis_sink sink;
+  nbf_scoreboard sb;
+  nbf_tau_monitor taus;
+
+  nbf_stim stim;
+  nbf_line lines[$];
+  nbf_action_t actions[$];
+  int lead = 16;
+  bit model_only;
+  string out_file = "";
+  longint limit_cycles = 400_000;
+  int drain_periods = 64;
+
+  // Register state that the planned lines will see
+  nbf_frame frame;
+  int table_index;
+  int stuck_run = 256;
+  int watchdog = 0;
+  int out_shift = 4;
+  bit [63:0] ch_enable = '1;
+  int coef[64];
+  bit enabled;
+
+  nbf_rng mem_rng;
+  nbf_rng sink_rng;
+  longint lock_cycle;
+  bit finished;
+  bit phase_forced;
+  bit force_phase;
+  bit verbose;
+
+  function new(virtual nbf_ctl_if ctl, virtual nbf_adc_if adc_vif, virtual nbf_apb_if apb_vif,
+               virtual nbf_axi_if axi_vif, virtual nbf_axis_if axis_vif,
+               virtual nbf_probe_if probe_vif, string test, int seed);
+    this.ctl = ctl;
+    this.apb_vif = apb_vif;
+    this.test = test;
+    this.seed = seed;
+    rng = new(longint'(seed));
+    model = new();
+    adc = new(adc_vif, rng.range(0, 1));
+    trig = new(adc_vif, adc);
+    apb = new(apb_vif);
+    mem_rng = new(longint'(seed) + 1);
+    sink_rng = new(longint'(seed) + 2);
+    mem = new(axi_vif, mem_rng);
+    mem.adc = adc;
+    sb = new();
+    sink = new(axis_vif, sink_rng, sb);
+    sink.adc = adc;
+    taus = new(probe_vif, adc);
+    for (int k = 0; k < 64; k++) coef[k] = (k % 4 == 1) ? 4096 : 0;
+  endfunction
+
+  // The reset falls after time 0 so that the asynchronous reset of every flop sees an edge
+  task start();
+    ctl.rst_n = 1'b1;
+    #1;
+    ctl.rst_n = 1'b0;
+    fork
+      adc.run();
+      trig.run();
+      mem.run();
+      sink.run();
+      taus.run();
+      hang_watch();
+      apb.idle();
+    join_none
+    repeat (5) @(posedge ctl.clk);
+    #1;
+    ctl.rst_n = 1'b1;
+    repeat (4) @(ctl.cb);
+  endtask
+
+  task hang_watch();
+    longint cycle = 0;
+    forever begin
+      @(ctl.cb);
+      cycle++;
+      if (cycle > limit_cycles) begin
+        nbf_log::error($sformatf("hang: test still running after %0d cycles", limit_cycles));
+        finish(1'b0);
+      end
+    end
+  endtask
+
+  // Registers
+  task write_ctrl(bit commit = 0, bit stop = 0, bit coef_commit = 0);
+    apb.write(RegCtrl, {28'd0, coef_commit, stop, commit, enabled});
+  endtask
+
+  function bit [31:0] mode_word(nbf_frame f);
+    bit [31:0] w = '0;
+    w[1:0] = 2'(f.beams_log2);
+    w[2] = f.half;
+    w[13:8] = 6'(f.first);
+    w[22:16] = 7'(f.width);
+    return w;
+  endfunction
+
+  task write_frame(nbf_frame f);
+    apb.write(RegFrameBase, f.base);
+    apb.write(RegFrameStride, f.stride);
+    apb.write(RegFrameLines, 32'(f.lines));
+    apb.write(RegFrameMode, mode_word(f));
+    apb.write(RegFrameLength, 32'(f.length));
+  endtask
+
+  task write_coefs(int values[64]);
+    for (int k = 0; k < 64; k++) apb.write(12'(RegCoefBase + 4 * k), {18'd0, 14'(values[k])});
+  endtask
+
+  task write_common();
+    apb.write(RegStuckRun, 32'(stuck_run));
+    apb.write(RegWatchdog, 32'(watchdog));
+    apb.write(RegOutShift, 32'(out_shift));
+    apb.write(RegChEnableLo, ch_enable[31:0]);
+    apb.write(RegChEnableHi, ch_enable[63:32]);
+  endtask
+
+  // Lock to the ADC phase and note how many lead-in samples follow the lock
+  task enable_and_lock();
+    bit [31:0] status;
+    int polls = 0;
+    enabled = 1'b1;
+    write_ctrl();
+    do begin
+      apb.read(RegStatus, status);
+      polls++;
+    end while (!status[0] && polls < 64);
+    if (!status[0]) nbf_log::error("STATUS.LOCKED never set after ENABLE");
+    lock_cycle = adc.cycle;
+  endtask
+
+  // Tables of a frame, placed at base + j * stride
+  function void place_frame(nbf_frame f);
+    int max_words = 0;
+    foreach (f.tables[j])
+    if (f.tables[j].word_count() > max_words) max_words = f.tables[j].word_count();
+    if (f.stride == 0) f.stride = 32'(((max_words * 8 + 63) / 64) * 64 + 8 * rng.range(0, 8));
+    f.lines = f.tables.size();
+    foreach (f.tables[j]) begin
+      bit [63:0] words[$];
+      model.encode(f.tables[j], words);
+      mem.load(f.base + f.stride * 32'(j), words);
+    end
+  endfunction
+
+  // Line planning, in index order
+  function void plan_commit(nbf_frame f);
+    frame = f;
+    table_index = 0;
+  endfunction
+
+  function nbf_line plan_trigger(int index, bit phase = 1'b0);
+    nbf_line ln = new();
+    if (phase_forced) phase = force_phase;
+    ln.line_no = lines.size();
+    ln.w0 = index;
+    ln.trig_phase = phase;
+    ln.beams_log2 = frame.beams_log2;
+    ln.half = frame.half;
+    ln.first = frame.first;
+    ln.width = frame.width;
+    ln.length = frame.length;
+    ln.table_index = table_index;
+    ln.table_addr = frame.base + frame.stride * 32'(table_index);
+    ln.out_shift = out_shift;
+    ln.ch_enable = ch_enable;
+    ln.coef = coef;
+    table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
+    // Pulses need a low cycle between them to give two rising edges
+    if (stim.trig_index.size() > 0
+        && 2 * index + int'(phase) < 2 * stim.trig_index[$] + int'(stim.trig_phase[$]) + 2)
+      nbf_log::error($sformatf(
+                     "plan: trigger at %0d phase %0d runs into the one before", index, phase));
+    lines.push_back(ln);
+    stim.add_trigger(index, phase);
+    return ln;
+  endfunction
+
+  // A line the watchdog retires at about this index
+  function nbf_line plan_retire(int index);
+    nbf_line ln = new();
+    ln.line_no = lines.size();
+    ln.w0 = index;
+    ln.retired = 1'b1;
+    ln.table_index = table_index;
+    ln.table_addr = frame.base + frame.stride * 32'(table_index);
+    table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
+    lines.push_back(ln);
+    return ln;
+  endfunction
+
+  function void plan_write(int index, bit [11:0] addr, bit [31:0] data);
+    nbf_action_t a;
+    a.index = index;
+    a.addr  = addr;
+    a.data  = data;
+    actions.push_back(a);
+  endfunction
+
+  function void plan_frame_commit(int index, nbf_frame f);
+    plan_write(index, RegFrameBase, f.base);
+    plan_write(index, RegFrameStride, f.stride);
+    plan_write(index, RegFrameLines, 32'(f.lines));
+    plan_write(index, RegFrameMode, mode_word(f));
+    plan_write(index, RegFrameLength, 32'(f.length));
+    plan_write(index, RegCtrl, 32'h3);
+    plan_commit(f);
+  endfunction
+
+  // Expected lines from the model
+  function void evaluate();
+    if (!model_only) lead = int'((adc.cycle - lock_cycle) / 2) + 3;
+    model.ingest(stim, lead, stuck_run);
+    model.sequence_lines(lines);
+    foreach (lines[j]) begin
+      nbf_line ln = lines[j];
+      nbf_decoded d = new();
+      bit [63:0] words[$];
+      bit [1:0] resp[$];
+      bit [63:0] header = mem.peek(ln.table_addr);
+      int count = int'(header[55:43]);
+      if (count < 1) count = 1;
+      mem.fetch(ln.table_addr, count, words, resp);
+      model.decode(words, resp, ln, d);
+      model.evaluate(ln, d);
+      if (verbose)
+        nbf_log::info($sformatf(
+                      "line %0d: w0 %0d phase %0d, beams_log2 %0d half %0d first %0d width %0d, length %0d (%0d), table %0d at 0x%08h with %0d words and %0d segments, flags 0x%04h",
+                      ln.line_no,
+                      ln.w0,
+                      ln.trig_phase,
+                      ln.beams_log2,
+                      ln.half,
+                      ln.first,
+                      ln.width,
+                      ln.length,
+                      ln.len_eff,
+                      ln.table_index,
+                      ln.table_addr,
+                      d.words,
+                      d.segs,
+                      ln.exp_flags
+                      ));
+      ln.deadline = ln.w0 + ln.len_eff + Lag + 64;
+      if (j > 0 && lines[j-1].deadline > ln.deadline) ln.deadline = lines[j-1].deadline;
+      if (ln.valid && ln.window_end + 520 >= stim.nper)
+        nbf_log::error($sformatf(
+                       "plan: line %0d ends at index %0d, too close to the end of the plan (%0d)",
+                       ln.line_no,
+                       ln.window_end,
+                       stim.nper
+                       ));
+    end
+  endfunction
+
+  function void expect_clean();
+    foreach (lines[j]) begin
+      if (lines[j].exp_flags != 0 || !lines[j].valid)
+        nbf_log::error($sformatf(
+                       "plan: line %0d was meant to be clean, the model gives flags 0x%04h",
+                       lines[j].line_no,
+                       lines[j].exp_flags
+                       ));
+    end
+  endfunction
+
+  task run_actions();
+    foreach (actions[k]) begin
+      adc.wait_index(actions[k].index);
+      apb.write(actions[k].addr, actions[k].data);
+    end
+  endtask
+
+  // Play the plan and wait for every end-of-line beat
+  task run();
+    int last_index;
+    if (model_only) begin
+      write_out();
+      return;
+    end
+    sb.load(lines);
+    taus.load(lines);
+    sink_open();
+    last_index = lines.size() > 0 ? lines[$].deadline : 0;
+    if (stim.nper > last_index) last_index = stim.nper;
+    adc.start(stim);
+    if (limit_cycles < adc.base + 2 * longint'(last_index + 600))
+      limit_cycles = adc.base + 2 * longint'(last_index + 600);
+    sb.base = adc.base;
+    fork
+      run_actions();
+    join_none
+    while (!sb.done() && adc.index() < last_index + 200) @(adc.tick);
+    adc.wait_index(adc.index() + drain_periods);
+    if (out_file != "") sink_close();
+    finish();
+  endtask
+
+  function void write_out();
+    int fd = $fopen(out_file, "w");
+    if (fd == 0) begin
+      nbf_log::error($sformatf("cannot write %s", out_file));
+      return;
+    end
+    model.write_lines(fd, lines);
+    $fclose(fd);
+  endfunction
+
+  function void sink_open();
+    if (out_file == "") return;
+    sink.fd = $fopen(out_file, "w");
+    if (sink.fd == 0) nbf_log::error($sformatf("cannot write %s", out_file));
+  endfunction
+
+  function void sink_close();
+    if (sink.fd != 0) $fclose(sink.fd);
+    sink.fd = 0;
+  endfunction
+
+  // Register state for the log of a failing test
+  task dump_registers();
+    bit [11:0] regs[8] = '{
+        RegStatus,
+        RegCurrent,
+        RegLastStatus,
+        RegLastInfo,
+        RegCntBase,
+        12'(RegCntBase + 4),
+        RegErrLogStatus,
+        RegIrqStatus
+    };
+    string names[8] = '{
+        "STATUS",
+        "CURRENT",
+        "LAST_STATUS",
+        "LAST_INFO",
+        "CNT_LINES",
+        "CNT_DAMAGED",
+        "ERRLOG_STATUS",
+        "IRQ_STATUS"
+    };
+    string text = "registers:";
+    foreach (regs[k]) begin
+      bit [31:0] value;
+      apb.read(regs[k], value);
+      text = {text, $sformatf(" %s=0x%08h", names[k], value)};
+    end
+    nbf_log::info(text);
+  endtask
+
+  task finish(bit dump = 1'b1);
+    if (finished) return;
+    finished = 1'b1;
+    if (!model_only && dump && nbf_log::errors != 0) dump_registers();
+    if (!model_only) begin
+      sb.final_check();
+      taus.final_check();
+      nbf_log::info($sformatf(
+                    "axi: %0d bursts, %0d beats, at most %0d outstanding",
+                    mem.bursts,
+                    mem.beats_sent,
+                    mem.max_outstanding
+                    ));
+      foreach (lines[j]) begin
+        if (verbose && lines[j].valid)
+          nbf_log::info($sformatf(
+                        "line %0d: table fetched in %0d cycles",
+                        lines[j].line_no,
+                        mem.fetch_cycles(
+                            lines[j].table_addr, lines[j].table_seen.words
+                        )
+                        ));
+      end
+    end
+    if (nbf_log::errors == 0) begin
+      $display("TEST PASSED %s seed %0d", test, seed);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s seed %0d errors %0d", test, seed, nbf_log::errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+endclass

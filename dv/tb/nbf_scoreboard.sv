@@ -1,0 +1,147 @@
+// Data and end-of-line beats against the model, in line order
+class nbf_scoreboard;
+  nbf_line lines[$];
+  int head;
+  int data_beats;
+  int eol_beats;
+  int compared;
+  longint base;
+  bit deadline_reported;
+
+  function void load(nbf_line expected[$]);
+    lines = expected;
+    head  = 0;
+  endfunction
+
+  function bit done();
+    return head >= lines.size();
+  endfunction
+
+  function void mismatch(nbf_line ln, int n, int b, int expected, int seen);
+    nbf_log::error($sformatf(
+                   "MISMATCH test=%s seed=%0d line=%0d index=%0d beam=%0d expected=%0d seen=%0d",
+                   nbf_log::test,
+                   nbf_log::seed,
+                   ln.line_no,
+                   n,
+                   b,
+                   expected,
+                   seen
+                   ));
+  endfunction
+
+  function void put(bit [63:0] data, bit [7:0] user, bit last);
+    nbf_line ln;
+    if (head >= lines.size()) begin
+      nbf_log::error(
+          $sformatf(
+          "extra %s beat 0x%016h after the last expected line", last ? "end-of-line" : "data", data
+          ));
+      return;
+    end
+    ln = lines[head];
+
+    if (!last) begin
+      int n = ln.beats_seen;
+      data_beats++;
+      ln.beats_seen++;
+      ln.seen_data.push_back(data);
+      if (!ln.valid) begin
+        nbf_log::error($sformatf(
+                       "line %0d: data beat on a line expected invalid (flags 0x%04h)",
+                       ln.line_no,
+                       ln.exp_flags
+                       ));
+        return;
+      end
+      if (n >= ln.len_eff) begin
+        nbf_log::error($sformatf(
+                       "line %0d: data beat %0d past the length %0d", ln.line_no, n, ln.len_eff));
+        return;
+      end
+      if (!ln.check_data) return;
+      compared++;
+      for (int b = 0; b < 4; b++) begin
+        if (data[16*b+:16] != ln.exp_data[n][16*b+:16])
+          mismatch(ln, n, b, int'(shortint'(ln.exp_data[n][16*b+:16])),
+                   int'(shortint'(data[16*b+:16])));
+      end
+      if (user != ln.exp_user[n])
+        nbf_log::error($sformatf(
+                       "MISMATCH test=%s seed=%0d line=%0d index=%0d tuser expected=0x%02h seen=0x%02h",
+                       nbf_log::test,
+                       nbf_log::seed,
+                       ln.line_no,
+                       n,
+                       ln.exp_user[n],
+                       user
+                       ));
+    end else begin
+      int line_no = int'(data[15:0]);
+      int delivered = int'(data[30:16]);
+      bit [15:0] flags = data[47:32];
+      bit [15:0] diff = (flags ^ ln.exp_flags) & ~ln.dont_care;
+      eol_beats++;
+      if (line_no != (ln.line_no & 'hFFFF)) begin
+        nbf_log::error($sformatf("end-of-line for line %0d, expected line %0d", line_no, ln.line_no
+                       ));
+      end
+      if (delivered != ln.beats_seen) begin
+        nbf_log::error($sformatf(
+                       "line %0d: end-of-line reports %0d beats delivered, %0d seen",
+                       ln.line_no,
+                       delivered,
+                       ln.beats_seen
+                       ));
+      end
+      if (diff != 0) begin
+        nbf_log::error($sformatf(
+                       "line %0d: flags 0x%04h, expected 0x%04h (don't care 0x%04h)",
+                       ln.line_no,
+                       flags,
+                       ln.exp_flags,
+                       ln.dont_care
+                       ));
+      end
+      if (ln.valid && !flags[FlagTruncated] && ln.beats_seen != ln.len_eff) begin
+        nbf_log::error(
+            $sformatf(
+            "line %0d: %0d data beats, expected %0d", ln.line_no, ln.beats_seen, ln.len_eff));
+      end
+      head++;
+    end
+  endfunction
+
+  // Every trigger gets its end-of-line beat within its bound
+  function void check_deadline(longint cycle, longint stalls);
+    if (deadline_reported || head >= lines.size()) return;
+    if (cycle > base + 2 * longint'(lines[head].deadline) + stalls) begin
+      deadline_reported = 1'b1;
+      nbf_log::error($sformatf(
+                     "line %0d (trigger at index %0d): no end-of-line by index %0d",
+                     lines[head].line_no,
+                     lines[head].w0,
+                     lines[head].deadline
+                     ));
+    end
+  endfunction
+
+  function void final_check();
+    for (int j = head; j < lines.size(); j++) begin
+      nbf_log::error($sformatf(
+                     "line %0d (trigger at index %0d): no end-of-line, %0d data beats seen",
+                     lines[j].line_no,
+                     lines[j].w0,
+                     lines[j].beats_seen
+                     ));
+      if (j - head > 8) break;
+    end
+    nbf_log::info($sformatf(
+                  "scoreboard: %0d lines, %0d data beats (%0d compared), %0d end-of-line beats",
+                  lines.size(),
+                  data_beats,
+                  compared,
+                  eol_beats
+                  ));
+  endfunction
+endclass
