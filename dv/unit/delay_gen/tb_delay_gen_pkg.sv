@@ -531,6 +531,8 @@ package tb_delay_gen_pkg;
     function void check();
       for (int l = 0; l < NL; l++) begin
         int got;
+        // Lanes of beams beyond the line's beam count take no part in it
+        if (cur >= 0 && l / NCH >= (1 << lines[cur].beams_log2)) continue;
         got = int'(vif.lane_tau_o[l*TauW+:TauW]);
         tau_checks += int'(cur >= 0);
         if (cur >= 0 && got != tau[l]) begin
