@@ -3,6 +3,7 @@ class nbf_adc_driver;
   virtual nbf_adc_if vif;
   nbf_stim stim;
   bit parity;
+  bit [NCH-1:0] lead_off_phase;
   bit started;
   bit start_request;
   longint cycle;
@@ -44,7 +45,7 @@ class nbf_adc_driver;
       data  = '0;
       valid = '0;
       if (!started || cycle - base >= 2 * longint'(stim.nper)) begin
-        if (cycle[0] == parity) valid = '1;
+        valid = (cycle[0] == parity) ? ~lead_off_phase : lead_off_phase;
       end else begin
         int i = int'((cycle - base) >>> 1);
         bit phase = cycle[0] != parity;

@@ -304,8 +304,9 @@ class nbf_env;
     end
   endtask
 
-  // Play the plan and wait for every end-of-line beat
-  task run();
+  // Play the plan and wait for every end-of-line beat. Tests that check more after the run
+  // pass conclude = 0 and call finish themselves, because finish ends the simulation.
+  task run(bit conclude = 1'b1);
     int last_index;
     if (model_only) begin
       write_out();
@@ -326,7 +327,7 @@ class nbf_env;
     while (!sb.done() && adc.index() < last_index + 200) @(adc.tick);
     adc.wait_index(adc.index() + drain_periods);
     if (out_file != "") sink_close();
-    finish();
+    if (conclude) finish();
   endtask
 
   function void write_out();

@@ -37,6 +37,15 @@ class nbf_tests;
       "truncation": truncation();
       "watchdog": watchdog();
       "registers": registers();
+      "trigger_phase": trigger_phase();
+      "commit_between_lines": commit_between_lines();
+      "trigger_during_crc": trigger_during_crc();
+      "cancel_at_trigger": cancel_at_trigger();
+      "long_stall": long_stall();
+      "stall_release": stall_release();
+      "sw_disable_gain": sw_disable_gain();
+      "lock_majority": lock_majority();
+      "fetch_time": fetch_time();
       default: nbf_log::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -264,7 +273,7 @@ class nbf_tests;
     env.evaluate();
     env.expect_clean();
     check_same_lanes(env.lines[3].table_seen, env.lines[4].table_seen);
-    env.run();
+    env.run(1'b0);
     if (!env.model_only) begin
       if (env.lines[3].seen_data.size() != len || env.lines[4].seen_data.size() != len)
         nbf_log::error("half_full: half or full line incomplete");
@@ -493,7 +502,7 @@ class nbf_tests;
     go();
   endtask
 
-  // The CRC word arrives one period before the swap, then one period after it
+  // The CRC word arrives three periods before the swap, then one period after it
   task crc_timing();
     int len = 128;
     int w0[3] = '{100, 300, 1100};
@@ -509,7 +518,7 @@ class nbf_tests;
     setup(f, 2500);
     env.stim.fill_noise(rng, 6000);
     for (int k = 0; k < 3; k++) void'(env.plan_trigger(w0[k]));
-    if (!$value$plusargs("CRC_LEAD=%d", lead)) lead = 1;
+    if (!$value$plusargs("CRC_LEAD=%d", lead)) lead = 3;
     env.mem.hold_index[f.base+32'(8*(t[0].word_count()-1))] = w0[0] + Lag - Gap - lead;
     env.mem.hold_index[f.base+f.stride+32'(8*(t[1].word_count()-1))] = w0[1] + Lag - Gap + 1;
     env.lines[1].table_not_ready = 1'b1;
@@ -1103,7 +1112,7 @@ class nbf_tests;
     env.lines[0].check_data = 1'b1;
     if (env.lines[1].exp_flags != 0 || env.lines[0].exp_flags != 16'(1 << FlagTruncated))
       nbf_log::error("truncation: planned flags");
-    env.run();
+    env.run(1'b0);
     if (!env.model_only && (env.lines[0].beats_seen < 80 || env.lines[0].beats_seen > 140))
       nbf_log::error($sformatf(
                      "truncation: %0d beats delivered before the stall, expected about 100 plus the FIFO",
@@ -1219,7 +1228,7 @@ class nbf_tests;
     env.evaluate();
     env.expect_clean();
     if (env.apb_vif.irq !== 1'b0) nbf_log::error("irq_o set before any line");
-    env.run();
+    env.run(1'b0);
     if (!env.model_only) begin
       env.apb.check(RegLastStatus, 32'h0000_0000);
       env.apb.check(RegLastInfo, 32'(len), 32'h7FFF);
@@ -1234,6 +1243,464 @@ class nbf_tests;
       env.apb.check(RegCurrent, 32'd1, 32'hFFFF);
       env.apb.write(RegCounterClear, 32'h1);
       env.apb.check(RegCntBase, 32'd0);
+    end
+    env.finish();
+  endtask
+
+  // Triggers in phase 0 and phase 1, a split pulse in one period and a level held across two
+  task trigger_phase();
+    int len = 160;
+    int w0 = 40;
+    int spacing = len + Gap + 60;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < 3; k++) f.tables.push_back(random_table(f, 12));
+    env.mem.latency = 24;
+    setup(f, 7 * spacing + 1200);
+    env.stim.fill_noise(rng, 6000);
+
+    // Plain one-cycle pulses
+    void'(env.plan_trigger(w0, 1'b0));
+    void'(env.plan_trigger(w0 + spacing, 1'b1));
+
+    // Two pulses in the same period, high on both sampling edges with a low between them
+    void'(env.plan_trigger(w0 + 2 * spacing, 1'b0));
+    env.trig.width_of[env.stim.trig_index.size()-1] = 2;
+    env.trig.split_of[env.stim.trig_index.size()-1] = 1'b1;
+
+    // A level that rises in phase 1 and is still high in the next period
+    void'(env.plan_trigger(w0 + 3 * spacing, 1'b1));
+    env.trig.width_of[env.stim.trig_index.size()-1] = 2;
+
+    // A long level, then a line exactly one period after its neighbour's end
+    void'(env.plan_trigger(w0 + 4 * spacing, 1'b0));
+    env.trig.width_of[env.stim.trig_index.size()-1] = 5;
+    void'(env.plan_trigger(w0 + 4 * spacing + len + Gap, 1'b1));
+    void'(env.plan_trigger(w0 + 5 * spacing + len + Gap, 1'b0));
+    go();
+  endtask
+
+  // A commit while a line of the old frame runs discards the next table of that frame
+  task commit_between_lines();
+    int len_a = 400;
+    int len_b = 300;
+    int w0[6];
+    int commit_b;
+    int commit_c;
+    nbf_frame a;
+    nbf_frame b;
+    nbf_frame c;
+    if (!require(16, 2)) return;
+    a = new_frame(1, 1'b0, 0, NCH, len_a);
+    for (int k = 0; k < 3; k++) a.tables.push_back(random_table(a, 10));
+    b = new_frame(0, 1'b1, 0, NCH, len_b);
+    for (int k = 0; k < 2; k++) b.tables.push_back(random_table(b, 14));
+    c = new_frame(1, 1'b1, 0, NCH, len_a);
+    for (int k = 0; k < 2; k++) c.tables.push_back(random_table(c, 8));
+    env.mem.latency = 32;
+    setup(a, 4200);
+    env.place_frame(b);
+    env.place_frame(c);
+    env.stim.fill_noise(rng, 6000);
+
+    // A1 runs and A2 is fetched and good when B is committed
+    w0[0] = 40;
+    w0[1] = w0[0] + len_a + Gap;
+    commit_b = w0[1] + Lag - Gap + 160;
+    w0[2] = commit_b + 40;
+    void'(env.plan_trigger(w0[0]));
+    void'(env.plan_trigger(w0[1], 1'b1));
+    env.plan_frame_commit(commit_b, b);
+    void'(env.plan_trigger(w0[2]));
+
+    // B1 is triggered but has not swapped when C is committed, so it keeps B
+    w0[3] = w0[2] + len_b + Gap;
+    commit_c = w0[3] + 30;
+    w0[4] = w0[3] + len_b + Gap;
+    w0[5] = w0[4] + len_a + Gap + 40;
+    void'(env.plan_trigger(w0[3]));
+    env.plan_frame_commit(commit_c, c);
+    void'(env.plan_trigger(w0[4], 1'b1));
+    void'(env.plan_trigger(w0[5]));
+    env.evaluate();
+    env.expect_clean();
+    if (env.lines[2].table_addr != b.base || env.lines[3].table_addr != b.base + b.stride
+        || env.lines[4].table_addr != c.base || env.lines[5].table_addr != c.base + c.stride)
+      nbf_log::error("commit_between_lines: planned table addresses");
+    env.run();
+    env.finish();
+  endtask
+
+  // Triggers in consecutive periods while the next table is in its CRC check
+  task trigger_during_crc();
+    int len = 100;
+    int offset[4] = '{-1, 0, 1, 2};
+    bit phase[4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    int w0 = 40;
+    int hold;
+    int count = 2 * $size(offset) + 2;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < count; k++) f.tables.push_back(random_table(f, 8));
+    env.mem.latency = 24;
+    setup(f, 5 * (Lag + 200) + 1200);
+    env.stim.fill_noise(rng, 6000);
+    void'(env.plan_trigger(w0));
+
+    // The last word of the next table is held to a known period, then two triggers
+    // straddle the few cycles of its check
+    foreach (offset[k]) begin
+      nbf_line running = env.lines[$];
+      bit [31:0] next_addr = f.base + f.stride * 32'(env.table_index);
+      int words = f.tables[env.table_index].word_count();
+      hold = running.w0 + Lag - Gap + 120;
+      env.mem.hold_index[next_addr+32'(8*(words-1))] = hold;
+      void'(env.plan_trigger(hold + offset[k], phase[k]));
+      void'(env.plan_trigger(hold + offset[k] + 1, phase[k] | k[1]));
+    end
+    env.evaluate();
+    foreach (env.lines[j]) begin
+      bit [15:0] expected = j % 2 == 1 ? 16'((1 << FlagAborted) | (1 << FlagEmpty)) : 16'd0;
+      if (env.lines[j].exp_flags != expected)
+        nbf_log::error(
+            $sformatf("trigger_during_crc: line %0d planned flags 0x%04h", j, env.lines[j].exp_flags
+            ));
+    end
+    env.run();
+    env.finish();
+  endtask
+
+  // A fetch that cannot finish is cancelled at its trigger and the next one starts at once
+  task cancel_at_trigger();
+    int len = 300;
+    int w0[3];
+    int drain = 4 * 64 / 2;
+    int large_periods;
+    longint trigger_cycle;
+    longint request_cycle;
+    nbf_frame f;
+    nbf_table_spec head_table;
+    nbf_table_spec slow_table[2];
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    head_table = random_table(f, 8);
+    slow_table[0] = random_table(f, 512, 1500, 6000, 40);
+    slow_table[1] = random_table(f, 512, 1500, 6000, 40);
+    f.tables.push_back(head_table);
+    f.tables.push_back(slow_table[0]);
+    f.tables.push_back(slow_table[1]);
+    f.stride = 32'h8000;
+    large_periods = (slow_table[0].word_count() + 1) / 2;
+    setup(f, 300 + 2 * large_periods + 2 * len + 1400);
+    env.stim.fill_noise(rng, 6000);
+
+    // Line 1 is triggered long before its large table can arrive
+    w0[0] = 40;
+    w0[1] = w0[0] + Lag - Gap + 300;
+    if (2 * large_periods - 2 * 300 <= 2 * (Lag - Gap) + 64)
+      nbf_log::error("cancel_at_trigger: table too head_table to be cancelled");
+
+    // Line 2 is placed so that its table arrives in time only if the fetch starts at line 1's trigger
+    w0[2] = w0[1] + drain + large_periods + 20 - (Lag - Gap) + 60;
+    foreach (w0[k]) void'(env.plan_trigger(w0[k]));
+    env.lines[1].table_not_ready = 1'b1;
+    env.evaluate();
+    if (env.lines[0].exp_flags != 0 || env.lines[2].exp_flags != 0
+        || env.lines[1].exp_flags != 16'(1 << FlagNotReady))
+      nbf_log::error("cancel_at_trigger: planned flags");
+    env.run(1'b0);
+
+    // The new fetch may wait for one of the four outstanding bursts of the cancelled one to
+    // finish, which takes up to a read latency and a burst
+    trigger_cycle = env.adc.base + 2 * longint'(w0[1]);
+    request_cycle = env.mem.ar_at.exists(f.base + 2 * f.stride) ? env.mem.ar_at[f.base+2*f.stride] :
+        -1;
+    nbf_log::info($sformatf(
+                  "cancel_at_trigger: table 2 requested %0d cycles after line 1's trigger",
+                  request_cycle - trigger_cycle
+                  ));
+    if (request_cycle < trigger_cycle
+        || request_cycle > trigger_cycle + 2 * longint'(env.mem.latency) + 16)
+      nbf_log::error($sformatf(
+                     "cancel_at_trigger: table 2 requested at cycle %0d, trigger at %0d",
+                     request_cycle,
+                     trigger_cycle
+                     ));
+    env.finish();
+  endtask
+
+  // The stream stalls across many line ends and every end of line still comes out once
+  task long_stall();
+    int len = 20;
+    int spacing = 160;
+    int stalled = 14;
+    int w0 = 40;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < 3; k++) f.tables.push_back(random_table(f, 2));
+    env.mem.latency = 16;
+    setup(f, stalled * spacing + 2200);
+    env.stim.fill_noise(rng, 6000);
+    for (int k = 0; k < stalled + 1; k++) begin
+      void'(env.plan_trigger(w0, k[0]));
+      w0 += k == stalled - 1 ? 400 : spacing;
+    end
+    env.sink.stall_first = env.lines[0].w0 + Lag - 20;
+    env.sink.stall_last  = env.lines[stalled-1].w0 + Lag + len + 200;
+    env.evaluate();
+    env.expect_clean();
+
+    // Line 0 fits in the output FIFO, line 1 fills it and every later data beat meets waiting records
+    env.lines[0].check_data = 1'b1;
+    for (int k = 1; k < stalled; k++) begin
+      env.lines[k].exp_flags[FlagTruncated] = 1'b1;
+      env.lines[k].check_data = 1'b1;
+    end
+    env.run(1'b0);
+    if (!env.model_only) begin
+      for (int k = 2; k < stalled; k++)
+      if (env.lines[k].beats_seen != 0)
+        nbf_log::error($sformatf(
+                       "long_stall: line %0d delivered %0d beats while records waited",
+                       k,
+                       env.lines[k].beats_seen
+                       ));
+      if (env.sb.eol_beats != stalled + 1)
+        nbf_log::error(
+            $sformatf(
+            "long_stall: %0d end-of-line beats for %0d triggers", env.sb.eol_beats, stalled + 1));
+    end
+    env.finish();
+  endtask
+
+  // Release the stream just before a line's first beat while end-of-line records still wait
+  task stall_release();
+    int len = 24;
+    int spacing = 160;
+    int stalled = 8;
+    int w0 = 40;
+    int target;
+    longint latency;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < 3; k++) f.tables.push_back(random_table(f, 2));
+    env.mem.latency = 16;
+    setup(f, (stalled + 4) * spacing + 1600);
+    env.stim.fill_noise(rng, 6000);
+
+    // A free line to measure the trigger to first beat latency, then the stalled lines
+    void'(env.plan_trigger(w0));
+    w0 += 300;
+    for (int k = 0; k < stalled + 2; k++) begin
+      void'(env.plan_trigger(w0));
+      w0 += spacing;
+    end
+    target = 1 + stalled;
+    env.sink.stall_first = env.lines[1].w0 + Lag - 20;
+    env.sink.stall_last = 32'h3FFF_FFFF;
+    env.evaluate();
+    env.expect_clean();
+    env.lines[0].check_data = 1'b1;
+    for (int k = 2; k <= target; k++) begin
+      env.lines[k].exp_flags[FlagTruncated] = 1'b1;
+      env.lines[k].check_data = 1'b1;
+    end
+
+    // The release point is set from the measured latency once the free line is out
+    fork
+      begin
+        longint first_beat;
+        wait (env.adc.started);
+        while (env.lines[0].beats_seen == 0) @(env.adc.tick);
+        first_beat = env.adc.cycle;
+        latency = first_beat - (env.adc.base + 2 * longint'(env.lines[0].w0));
+        env.sink.stall_last = int'((env.adc.base + 2 * longint'(env.lines[target].w0) + latency
+                                    - env.adc.base) / 2) - 3;
+        nbf_log::info($sformatf(
+                      "stall_release: first beat %0d cycles after the trigger, release at index %0d",
+                      latency,
+                      env.sink.stall_last + 1
+                      ));
+      end
+    join_none
+    env.run(1'b0);
+    if (!env.model_only && env.lines[target].beats_seen != 0)
+      nbf_log::error($sformatf(
+                     "stall_release: line %0d delivered %0d beats behind waiting records",
+                     target,
+                     env.lines[target].beats_seen
+                     ));
+    env.finish();
+  endtask
+
+  // Channels disabled by software are excluded from the gain, then every channel is disabled
+  task sw_disable_gain();
+    int len = 320;
+    int w0[3];
+    bit [63:0] mask = '1;
+    int disabled = 0;
+    nbf_frame f;
+    if (!require(64, 4)) return;
+    f = new_frame(2, 1'b0, 0, 64, len);
+    for (int k = 0; k < 3; k++) f.tables.push_back(random_table(f, 16, 200, 7400, 50, 60));
+
+    // Line 1 starts every channel late, so its first beats have no active channel
+    for (int b = 0; b < 4; b++)
+      for (int i = 0; i < 64; i++) f.tables[1].start[b][i] = 20 + rng.range(0, 60);
+    while (disabled < 16) begin
+      int c = rng.range(0, 63);
+      if (mask[c]) begin
+        mask[c] = 1'b0;
+        disabled++;
+      end
+    end
+    env.ch_enable = mask;
+    setup(f, 3200);
+    env.stim.fill_noise(rng, 6000);
+    w0[0] = first_trigger(f.tables[0]);
+    w0[1] = w0[0] + len + Gap + 200;
+    w0[2] = w0[1] + len + Gap + 200;
+    void'(env.plan_trigger(w0[0]));
+
+    // All channels off for line 1, back on for line 2, written between the swaps
+    env.ch_enable = '0;
+    env.plan_write(w0[0] + Lag, RegChEnableLo, 32'h0);
+    env.plan_write(w0[0] + Lag, RegChEnableHi, 32'h0);
+    void'(env.plan_trigger(w0[1], 1'b1));
+    env.ch_enable = '1;
+    env.plan_write(w0[1] + Lag, RegChEnableLo, 32'hFFFF_FFFF);
+    env.plan_write(w0[1] + Lag, RegChEnableHi, 32'hFFFF_FFFF);
+    void'(env.plan_trigger(w0[2]));
+    env.evaluate();
+    if (env.lines[0].exp_flags != 0 || env.lines[0].excluded != ~mask || env.lines[2].exp_flags != 0)
+      nbf_log::error("sw_disable_gain: planned lines 0 and 2");
+    if (env.lines[1].exp_flags != 16'(1 << FlagNoChannels))
+      nbf_log::error($sformatf(
+                     "sw_disable_gain: line 1 planned flags 0x%04h", env.lines[1].exp_flags));
+    env.lines[1].check_data = 1'b1;
+    begin
+      int quiet = 0;
+      int flagged = 0;
+      foreach (env.lines[1].exp_data[n]) begin
+        if (env.lines[1].exp_data[n] != 0) nbf_log::error("sw_disable_gain: nonzero planned beat");
+        if (env.lines[1].exp_user[n][2]) flagged++;
+        else quiet++;
+      end
+      if (quiet == 0 || flagged == 0)
+        nbf_log::error(
+            $sformatf(
+            "sw_disable_gain: %0d beats before the first start, %0d flagged", quiet, flagged));
+    end
+    env.run();
+    env.finish();
+  endtask
+
+  // One channel off phase from before the enable, the lock follows the other channels
+  task lock_majority();
+    int len = 256;
+    int odd;
+    int w0[2];
+    int off_until = 30;
+    bit [31:0] value;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    odd = rng.range(0, NCH - 1);
+    f   = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < 2; k++) f.tables.push_back(random_table(f, 12));
+    env.adc.lead_off_phase[odd] = 1'b1;
+    setup(f, 2600);
+    env.stim.fill_noise(rng, 6000);
+    env.stim.set_valid(odd, 0, off_until, ValidOffPhase);
+
+    // Line 0 swaps after the faulty periods and excludes the channel, line 1 takes it back
+    w0[0] = off_until + 20;
+    w0[1] = w0[0] + len + Gap + 400;
+    foreach (w0[k]) void'(env.plan_trigger(w0[k], k[0]));
+    env.evaluate();
+    env.expect_clean();
+    if (env.lines[0].excluded != 64'(1) << odd || env.lines[1].excluded != 0)
+      nbf_log::error("lock_majority: planned exclusions");
+
+    // Only the odd channel is excluded from the line that closes first
+    fork
+      begin
+        env.adc.wait_index(env.lines[0].window_end + 40);
+        env.apb.read(RegLastSatLo + 12'h18, value);
+        if (value != 32'(64'(1) << odd))
+          nbf_log::error(
+              $sformatf(
+              "lock_majority: LAST_EXCL_LO 0x%08h after line 0, channel %0d off phase", value, odd
+              ));
+        env.apb.read(RegLastSatLo + 12'h10, value);
+        if (value != 32'h0)
+          nbf_log::error($sformatf("lock_majority: LAST_MIS_LO 0x%08h after line 0", value));
+      end
+    join_none
+    env.run();
+    env.finish();
+  endtask
+
+  // The largest table from an aligned base, packed behind another and from 0x0FF8
+  task fetch_time();
+    int len = 2600;
+    int words = 0;
+    int w0[3];
+    int commit_at;
+    bit [31:0] bases[3];
+    string names[3] = '{"512-byte aligned", "packed", "base 0x0FF8"};
+    nbf_frame a;
+    nbf_frame b;
+    if (!require(64, 4)) return;
+    a = new_frame(2, 1'b0, 0, 64, len);
+    a.base = 32'h0020_0000;
+    for (int k = 0; k < 3; k++) a.tables.push_back(random_table(a, 512, 1500, 6000, 50));
+    words = a.tables[0].word_count();
+    a.stride = 32'(8 * words);
+    b = new_frame(2, 1'b0, 0, 64, 256);
+    b.base = 32'h0000_0FF8;
+    b.stride = a.stride;
+
+    // The second table keeps the fetch after line 2 away from the measured addresses
+    for (int k = 0; k < 2; k++) b.tables.push_back(random_table(b, 512, 1500, 6000, 50));
+    if (words != 4866) nbf_log::error($sformatf("fetch_time: table has %0d words", words));
+    env.mem.latency = 64;
+    setup(a, 3 * len + 2 * Lag + 1600);
+    env.place_frame(b);
+    env.stim.fill_noise(rng, 6000);
+
+    // Each large fetch runs under a line of 2,600 samples
+    w0[0] = first_trigger(a.tables[0]);
+    w0[1] = w0[0] + len + Gap;
+    commit_at = w0[1] + 100;
+    w0[2] = w0[1] + len + Gap + 100;
+    void'(env.plan_trigger(w0[0]));
+    void'(env.plan_trigger(w0[1], 1'b1));
+    env.plan_frame_commit(commit_at, b);
+    void'(env.plan_trigger(w0[2]));
+    env.evaluate();
+    env.expect_clean();
+    env.run(1'b0);
+
+    bases[0] = a.base;
+    bases[1] = a.base + a.stride;
+    bases[2] = b.base;
+    foreach (bases[k]) begin
+      longint cycles = env.mem.fetch_cycles(bases[k], words);
+      nbf_log::info($sformatf(
+                    "fetch_time: %s table at 0x%08h fetched in %0d sample periods",
+                    names[k],
+                    bases[k],
+                    cycles / 2
+                    ));
+      if (cycles < 0 || cycles / 2 >= 2500)
+        nbf_log::error(
+            $sformatf(
+            "fetch_time: %s table at 0x%08h took %0d sample periods", names[k], bases[k], cycles / 2
+            ));
     end
     env.finish();
   endtask

@@ -3,6 +3,9 @@ class nbf_trig_driver;
   virtual nbf_adc_if vif;
   nbf_adc_driver adc;
   int width = 1;
+  // Per-trigger pulse width, and triggers whose pulse is split in two by a low glitch
+  int width_of[int];
+  bit split_of[int];
   bit verbose;
   longint cycle;
 
@@ -24,7 +27,11 @@ class nbf_trig_driver;
         longint at = adc.base + 2 * longint'(adc.stim.trig_index[next])
                      + longint'(adc.stim.trig_phase[next]);
         if (cycle == at) begin
-          high = width;
+          high = width_of.exists(next) ? width_of[next] : width;
+          if (split_of.exists(next))
+            fork
+              glitch();
+            join_none
           if (verbose)
             nbf_log::info($sformatf(
                           "trigger %0d at index %0d phase %0d",
@@ -44,5 +51,14 @@ class nbf_trig_driver;
       vif.cb.trig <= high > 0;
       if (high > 0) high--;
     end
+  endtask
+
+  // Drop the level between the two sampling edges of a two-cycle pulse, so the pin
+  // sees two pulses that the block samples as one high level
+  task glitch();
+    #3;
+    vif.trig = 1'b0;
+    #3;
+    vif.trig = 1'b1;
   endtask
 endclass

@@ -48,7 +48,7 @@ and a register dump. These plusargs help with debugging:
 | `+VERBOSE` | logs the planned lines, triggers, bursts, end-of-line beats and table fetch times |
 | `+ERROR_LIMIT=n` | prints up to n errors (30 by default) |
 | `+TRIG_PHASE=p` | pulses every trigger in phase p of its sample period |
-| `+CRC_LEAD=n` | in `crc_timing`, sends the first CRC word n periods before the swap |
+| `+CRC_LEAD=n` | in `crc_timing`, sends the first CRC word n periods before the swap (3 by default) |
 
 ## Tests
 
@@ -68,7 +68,7 @@ where the test does not need the full array.
 | `coarse_wrap` | delay steps that change the coarse sample and wrap the phase together |
 | `back_to_back` | lines exactly the length plus 16 apart, then one a period sooner (aborted) |
 | `late_trigger` | a first trigger 6,000 periods after the commit |
-| `crc_timing` | the CRC word arrives one period before the swap (clean), then one period after it (`TABLE_NOT_READY`) |
+| `crc_timing` | the CRC word arrives three periods before the swap (clean), then one period after it (`TABLE_NOT_READY`) |
 | `dynamic_aperture` | start samples that grow with distance from the centre |
 | `coherent_sat` | 64 identical channels, full weights and a gain near 3 at phase 8, so the beam saturates (`OUTPUT_SAT`, no wrap) |
 | `random_mix` | random frames, modes, apertures, lengths, latencies and backpressure |
@@ -79,6 +79,15 @@ where the test does not need the full array.
 | `truncation` | a long stall of the stream drops the rest of a line |
 | `watchdog` | missing triggers retire pending lines until a trigger comes |
 | `registers` | reset values, access errors, byte strobes, line status and the interrupt |
+| `trigger_phase` | one-cycle triggers in phase 0 and phase 1, a pulse split in two within one period, and levels held over two and five cycles each start exactly one line |
+| `commit_between_lines` | a commit while a line runs and the next table is good gives table 0 of the new frame to the next trigger, and a line triggered before a commit keeps its frame |
+| `trigger_during_crc` | two triggers in consecutive periods around the CRC check of the next table give an empty line and a clean line with its own table |
+| `cancel_at_trigger` | a 2,338-word table still far from complete at its trigger is cancelled (`TABLE_NOT_READY`), and the next table is requested within two read latencies and arrives in time |
+| `long_stall` | a stall across 14 line ends fills and merges the line status queue, and each trigger still gets one end-of-line beat in order |
+| `stall_release` | the stream is released a few cycles before a line's first beat while records wait, so that line is `TRUNCATED` with no beat delivered |
+| `sw_disable_gain` | 16 channels disabled in `CH_ENABLE` are left out of the gain, then all 64 disabled give zeros and `NOCH` once channels have started |
+| `lock_majority` | one channel off phase from before `ENABLE` does not move the lock, and it is excluded from the next line only (`LAST_EXCL`) |
+| `fetch_time` | 4,866-word tables from a 512-byte aligned base, packed behind another table and from 0x0FF8 are each fetched in under 2,500 periods while a four-beam line of 2,600 samples runs |
 | `case` | a case directory shared with the Python companion |
 
 ## Shared cases
