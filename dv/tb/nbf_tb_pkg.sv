@@ -35,4 +35,6 @@ package nbf_tb_pkg;
   `include "nbf_tau_monitor.sv"
   `include "nbf_env.sv"
   `include "nbf_tests.sv"
+  `include "nbf_tests_regs.sv"
+  `include "nbf_tests_reset.sv"
 endpackage

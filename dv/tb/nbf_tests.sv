@@ -46,9 +46,18 @@ class nbf_tests;
       "sw_disable_gain": sw_disable_gain();
       "lock_majority": lock_majority();
       "fetch_time": fetch_time();
-      default: nbf_log::error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_extra(name, found);
+        if (!found) nbf_log::error($sformatf("unknown test %s", name));
+      end
     endcase
     env.finish();
+  endtask
+
+  // Tests kept in the derived classes of their own files
+  virtual task run_extra(string name, output bit found);
+    found = 1'b0;
   endtask
 
   // Sizes a test needs from the build

@@ -1,0 +1,15 @@
+// Reset in mid-traffic and fault campaign tests
+class nbf_tests_reset extends nbf_tests_regs;
+
+  function new(nbf_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_extra(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: super.run_extra(name, found);
+    endcase
+  endtask
+
+endclass
