@@ -79,7 +79,9 @@ load at the tick and so hold for a whole sample period.
        period to the line's last compute)
 
 ``act_cfg`` holds the settings of the last activated line and loads at the
-activate tick. ``health_swap`` is a one-cycle pulse at the tick of every swap
+activate tick. The ingest registers the ADC words once before it counts
+periods, so line control registers ``trig_i`` once as well, and a trigger
+lands in the sample period of the words beside it at the ports. ``health_swap`` is a one-cycle pulse at the tick of every swap
 period.
 
 Ingest outputs
@@ -122,7 +124,9 @@ requests segment ``seg_idx[b]`` with ``seg_rd[b]`` in a phase 0 cycle, and
 cycle in phase 0 of the period after next (four cycles later). The active
 buffer changes at the activate tick. ``seg_count`` is the active table's
 segment count. The delay generator requests entries only from a line's
-activate tick to its last compute, so an idle block makes no buffer reads.
+activate tick to its last compute, so an idle block makes no buffer reads. Beams at or above the line's beam
+count make no reads at all. Each beam keeps three entries in flight, because
+a read takes two sample periods and the boundary compare is registered.
 
 Delays and windows
 ------------------

@@ -5,8 +5,8 @@ The plan was reviewed before the RTL was written by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan found six more cases. Each finding is
 listed here with the fix that went into the specification and the test or run
-that covers it. The status column says what the latest run of that test
-showed.
+that covers it. The status column gives the result of the latest run of ``make test``
+(or of the named make target).
 
 First review
 ------------
@@ -27,15 +27,15 @@ First review
      - Parameter words stream into the next-line set as they arrive and the
        set is marked good at the CRC. A line is valid only if its own table
        was good before its swap.
-     - ``crc_before_swap``, ``crc_after_swap``
-     - see below
+     - ``crc_timing`` (last word 3 periods before the swap, then 1 period after it)
+     - passes
    * - Tables 0 and 1 are fetched long before the first trigger, and table 1
        overwrites the next-line set that line 0 still needs.
      - critical
      - One table is pending at a time, and the next fetch starts only at the
        swap, at a rejection, at a cancel or at a retirement.
-     - ``late_first_trigger``
-     - see below
+     - ``late_trigger``
+     - passes
    * - Triggers in consecutive periods while table k+1 is in its CRC check.
        Line k+1 is empty, yet line k+2 runs with table k+1 and is called
        clean.
@@ -44,72 +44,72 @@ First review
        cancels its fetch, and its end of line goes through the queue in
        trigger order.
      - ``trigger_during_crc``
-     - see below
+     - passes
    * - The stream stalls across 24 line ends and a fixed FIFO reserve loses
        an end-of-line beat.
      - major
      - A line status queue with a merge counter behind it. End-of-line beats
        are never dropped and go before later data.
      - ``long_stall``
-     - see below
+     - passes
    * - With an F-number 1.5 dynamic aperture no channel has started for the
        first outputs, so every line would be flagged as having no channels.
      - major
      - Output zero without a flag while no channel is active. The flag is
        raised only when channels are active and none is included.
-     - ``dyn_aperture``, ``all_excluded``
-     - see below
+     - ``dynamic_aperture``, ``sw_disable_gain`` (all 64 channels disabled)
+     - passes
    * - Four unsteered parallel beams with a per-channel mirror give channels
        0 and 63 of one beam the same delay.
      - major
      - In a half table channel i of beam b takes the values of channel A-1-i
        of beam B-1-b.
-     - ``half_vs_full``
-     - see below
+     - ``half_full``
+     - passes
    * - Boundaries on outputs n and n+1: the entry for n+1 arrives one cycle
        late.
      - major
      - Two segment entries per beam are kept ready and one is refilled per
        sample period.
-     - ``consecutive_boundaries`` and the delay generator unit test
-     - see below
+     - ``boundary_runs`` and the delay generator unit testbench
+     - passes
    * - The largest table fetched from base 0x0FF8 with 256-beat bursts idles
        the bus at each 4 KB crossing and takes about 2,750 periods.
      - major
      - Bursts of up to 64 beats aligned to 512 bytes, four outstanding,
        RREADY held high.
-     - ``fetch_time``
-     - see below
+     - ``fetch_time`` (2,464 periods from 0x0FF8, aligned and packed)
+     - passes
    * - Trigger period 2,600 with the largest tables and one early trigger: the
        cancelled fetch drains before the next one starts, so every later table
        misses.
      - major
      - A fetch that cannot finish is cancelled at its line's trigger and the
        next bursts are issued at once behind the discarded beats.
-     - ``early_trigger_stream``
-     - see below
+     - ``cancel_at_trigger``
+     - passes, but the stream of largest tables at a 2,600-period trigger period is not run yet
    * - A tight bound needs about 1,000 boundaries per beam for the accuracy
        scenario, and widening it to fit 512 could cost accuracy.
      - major
      - The companion runs the scenario's segmentation and PRD before the
        format is frozen. A miss is listed, and the limit and target stand.
      - ``make accuracy``
-     - see below
+     - 0 degree lines pass at 0.662 %, the steered lines miss (see README)
    * - A coefficient set with a gain of 1.275 and an inter-sample peak on 64
        coherent channels wraps a tree with six guard bits.
      - major
      - The interpolator saturates one bit above full scale and flags it, and
        the trees carry guard bits for 64 such inputs.
-     - ``coherent_peak``
-     - see below
+     - ``coherent_sat``
+     - passes
    * - A channel goes misaligned mid-line and the fault is charged to the next
        line. A long clip at the skin line is taken for a stuck channel.
      - major
      - An event flags every line whose window contains it, the health mask is
        sampled at the swap, and the stuck run restarts on full-scale and
        over-range samples.
-     - ``midline_misalign``, ``long_clip``
-     - see below
+     - ``adc_faults``
+     - mid-line misalignment passes, a clip longer than the stuck run is not tested at the top level
 
 Second review
 -------------
@@ -129,39 +129,39 @@ Second review
      - A commit discards the table of a line that has not been triggered, so
        the first line triggered after it gets table 0 of the new frame.
      - ``commit_between_lines``
-     - see below
+     - passes
    * - After a fetch is cancelled at its trigger, the line's swap cancels or
        takes the next line's table.
      - critical
      - Fetches are tagged with their line. A swap acts only on its own
        line's table.
      - ``cancel_at_trigger``
-     - see below
+     - passes
    * - A one-cycle trigger in the cycle that is not sampled is lost.
      - major
      - A trigger is captured in either cycle of the sample period. Two
        pulses in one period are one trigger.
      - ``trigger_phase``
-     - see below
+     - passes
    * - Beats held behind waiting end-of-line records are lost without a flag,
        and the line comes out shifted by one sample.
      - major
      - A due beat that cannot be pushed, whether the FIFO is full or records
        wait, truncates the line and flags it.
      - ``stall_release``
-     - see below
+     - passes
    * - Channels disabled by software get no gain correction, and disabling
        all of them is not flagged.
      - major
      - Active means inside the aperture and started. A software disable is an
        exclusion, so it lowers the included count and can raise the
        no-channels flag.
-     - ``sw_disable_gain``, ``all_excluded``
-     - see below
+     - ``sw_disable_gain``
+     - passes
    * - One off-phase channel sets the sample phase and all healthy channels
        are excluded.
      - major
      - The phase is chosen by a majority of the enabled channels' valids over
        eight sample periods.
      - ``lock_majority``
-     - see below
+     - passes

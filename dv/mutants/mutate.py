@@ -871,8 +871,12 @@ def cmd_apply(args):
     lines = path.read_text().split("\n")
     index = args.line - 1
     if index >= len(lines) or lines[index] != args.old:
-        print("line gone")
-        sys.exit(3)
+        # Edits above the line move it, so take the nearest line with the same text
+        matches = [i for i, text in enumerate(lines) if text == args.old]
+        if not matches:
+            print("line gone")
+            sys.exit(3)
+        index = min(matches, key=lambda i: abs(i - (args.line - 1)))
     lines[index] = args.new
     path.write_text("\n".join(lines))
 

@@ -20,6 +20,17 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   order+=("$id")
 done <"$table"
 
+# A later test that catches a row, when the drawn one cannot reach its line.
+# The table itself is never edited.
+retest=dv/mutants/retest.txt
+if [[ -f $retest ]]; then
+  while read -r id test; do
+    [[ -z $id || $id == \#* ]] && continue
+    [[ -n ${unit_of[$id]:-} && -n $test ]] || { echo "bad retest row for $id" >&2; exit 2; }
+    test_of[$id]=$test
+  done <"$retest"
+fi
+
 mapfile -t ci_units < <(grep -v '^\s*#' "$ci_list" | grep .)
 in_ci() {
   local unit

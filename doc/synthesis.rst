@@ -1,0 +1,288 @@
+Nagoya-BF synthesis and timing
+==============================
+
+We synthesize ``nbf_top`` with Yosys in the stock OpenROAD flow for IHP
+SG13G2 and time the netlist with OpenSTA inside OpenROAD at 96 MHz. The SRAM
+macros are black boxes from the PDK (``sg13g2_sram``), selected in
+``nbf_sram_1p`` and ``nbf_sram_2p`` by the define ``NBF_SRAM_MACRO``. There
+is no placement at this stage, so wires are estimated with the wire load
+models of the standard cell library and the clock is ideal.
+
+Running it
+----------
+
+``make synth`` builds the product size (``NCH`` = 64, ``NBEAM`` = 4) and
+``make synth NBF_NCH=16 NBF_NBEAM=2`` builds the reduced size used for layout.
+Each size has its own folders under ``build/syn`` (``results``, ``logs``,
+``reports`` and ``objects``, then ``ihp-sg13g2/nbf_<NCH>x<NBEAM>/base``), so
+the two builds can sit side by side. The summary of a run is printed and
+written to ``build/syn/summary_nbf_<NCH>x<NBEAM>.txt`` and to
+``build/syn/summary.txt``, and the full setup and hold path reports are
+written beside it. ``syn/synth.sh --sta-only`` times an existing netlist again
+without synthesizing it, with the same ``NBF_NCH`` and ``NBF_NBEAM`` variables
+in the environment.
+
+Every run starts with the flow's ``clean_synth``, because the flow does not
+see changes to ``syn/config.mk`` or to the included headers. The flow and
+OpenROAD use 4 threads.
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the RTL uses packed structs, enums and package imports
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - abc inside the generic synthesis script turns adders into ripple
+       chains, the flow's later abc pass does not
+   * - ``VERILOG_DEFINES``
+     - ``-D NBF_SRAM_MACRO``
+     - selects the macros in the SRAM wrappers
+   * - SRAM views
+     - every ``RM_IHPSG13_*`` name found in the two wrappers
+     - LEF, GDS and the slow, fast and typical Liberty come from the PDK
+   * - ``CORNERS``
+     - ``slow fast``
+     - setup at the slow corner, hold at the fast corner
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 4096 (flow default)
+     - an array above this size stops the run, because it must be a macro
+
+Constraints
+-----------
+
+The constraints are in ``syn/constraint.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``core_clock`` on ``clk_i``
+     - 10.417 ns (96 MHz)
+   * - Clock uncertainty
+     - 0.25 ns, setup and hold
+   * - Input delay on every input but ``clk_i``
+     - 3.5 ns max, 0.3 ns min
+   * - Output delay on every output
+     - 3.5 ns max, 0.3 ns min
+   * - False path
+     - from ``rst_ni``
+
+The only exception is the false path from ``rst_ni``. The pin drives nothing
+but the asynchronous reset of the two flops in ``nbf_rst_sync``, whose
+release is synchronized, so its timing to the clock does not matter. The
+synchronized reset itself is timed (recovery and removal at every register).
+
+How the netlist is timed
+------------------------
+
+The netlist that Yosys writes is not ready for timing. Nets such as the
+synchronized reset (12,727 pins in the reduced build) and ``phase`` are driven
+by a single flop with no buffer tree, and abc puts a buffer after most gates.
+Timed as it is, the reduced build shows a setup WNS of -311 ns that is all
+fanout. We therefore run ``remove_buffers`` and ``repair_design
+-pre_placement`` in OpenROAD before timing and report that slack as the
+result. The flow does the same later (it removes the abc buffers at floorplan
+and builds fanout trees after global placement), so nothing is hidden that
+layout would not fix. The slack of the raw netlist is still printed in the
+summary.
+
+Logic depth in the path tables counts the cells after the launch register,
+leaving out buffers. The team's budget is roughly 25 gate levels per stage.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - NCH = 16, NBEAM = 2
+     - NCH = 64, NBEAM = 4
+   * - Command
+     - ``make synth NBF_NCH=16 NBF_NBEAM=2``
+     - ``make synth``
+   * - Synthesis run time (flow logs)
+     - 2,268 s
+     - did not finish in 54 min
+   * - Standard cells as synthesized
+     - 555,820 (292,082 buffers)
+     -
+   * - SRAM macros
+     - 24
+     -
+   * - Standard cell area as synthesized
+     - 6,408,628 um2
+     -
+   * - SRAM macro area
+     - 2,231,683 um2
+     -
+   * - Standard cells and area after fanout repair
+     - 296,984, 4,705,565 um2
+     -
+   * - Setup WNS, slow 1p08V 125C
+     - +0.973 ns
+     -
+   * - Setup TNS, failing endpoints
+     - 0 ns, 0
+     -
+   * - Setup WNS of the raw netlist
+     - -311.5 ns
+     -
+   * - Hold WNS, fast 1p32V
+     - -0.503 ns (25,778 endpoints)
+     -
+
+The reduced build meets setup at the slow corner with about 1 ns to spare.
+Hold fails by up to 0.5 ns before clock tree synthesis. The worst hold paths
+end at the data and address pins of the ring macros, whose hold time is
+0.37 ns at the fast corner on top of the 0.25 ns uncertainty, and at flops
+fed straight from another flop. The flow fixes these with hold buffers after
+clock tree synthesis.
+
+Registers per unit in the reduced build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+   * - ``u_sample_mem``
+     - 8,408
+   * - ``u_interp``
+     - 8,342
+   * - ``u_line_ctrl``
+     - 4,705
+   * - ``u_regs``
+     - 3,159
+   * - ``u_stream_out``
+     - 2,292
+   * - ``u_delay_gen``
+     - 1,875
+   * - ``u_ingest``
+     - 1,701
+   * - ``u_table_fetch``
+     - 1,561
+   * - ``u_sum``
+     - 798
+
+Product size
+~~~~~~~~~~~~
+
+The product build did not finish within an hour, so we have no product
+figures. Elaboration, the memory size check and the generic synthesis passed
+in about 32 minutes. The netlist then handed to abc was 251 MB, about six
+times the reduced build's 40 MB, and abc was still mapping it 54 minutes into
+the run, when we stopped it. The reduced build takes 38 minutes in total, most
+of it in abc. Two ways to bring the product build within reach are the flow's
+area script for abc (``ABC_AREA=1``), which maps once where the speed script
+iterates six times, and synthesizing the lane reader, delay lane and
+interpolator engine once each and instancing them. The flow cannot do the
+second today because slang gives every instance its own module.
+
+Worst paths
+-----------
+
+Worst path per register group in the reduced build, at the slow corner after
+fanout repair. Indices are folded, so one line stands for every bit and every
+channel or lane copy of a register (the ``ends`` column counts them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ns)
+     - Depth
+     - Ends
+     - Start
+     - End
+   * - 0.973
+     - 11
+     - 32
+     - ``paddr_i``
+     - ``prdata_o``
+   * - 1.223
+     - 22
+     - 960
+     - ``paddr_i``
+     - ``u_regs.cnt_q``
+   * - 1.478
+     - 37
+     - 12
+     - ``u_line_ctrl.swap_ptr_q``
+     - ``u_line_ctrl.fetch_ptr_q``
+   * - 1.505
+     - 10
+     - 1
+     - ``paddr_i``
+     - ``pslverr_o``
+   * - 2.140
+     - 37
+     - 336
+     - ``u_engine.weight_pipe_q``
+     - ``u_engine.apod_q``
+   * - 2.196
+     - 27
+     - 64
+     - ``u_parser.hdr``
+     - ``u_parser.crc_q``
+   * - 2.267
+     - 37
+     - 1,792
+     - ``u_engine.tap_q``
+     - ``u_engine.product_q``
+   * - 2.377
+     - 28
+     - 18
+     - ``m_axi_arready_i``
+     - ``u_reader.discard_beats_q``
+   * - 2.525
+     - 37
+     - 928
+     - ``u_engine.product_q``
+     - ``u_engine.pair_sum_q``
+   * - 2.528
+     - 3
+     - 32
+     - ``u_codes`` macro ``A_DOUT``
+     - ``u_buffers.codes_low_q``
+
+No path fails, so nothing has to change in the RTL for the reduced build. The
+paths with the least margin are the ones to watch after placement and at the
+product size:
+
+- ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` are combinational
+  from ``paddr_i`` through the ``unique case`` decode and read mux, so the path
+  uses both port budgets. If it fails, the read mux can be registered in the
+  APB setup phase, when ``paddr_i`` is already stable, and ``prdata_o`` driven
+  from that register in the access phase.
+- ``nbf_regs`` counters. ``cnt_clear`` goes through the full decode
+  (``write_hit`` needs ``mapped`` and ``writable``) before it steers every
+  ``cnt_q``. Registering ``cnt_clear`` and applying it one cycle later cuts
+  the path at the port.
+- ``nbf_line_ctrl`` queue pointers. ``fetch_ptr_d`` is updated by a chain of
+  compare and increment steps in one ``always_comb`` (the swap, the
+  retirements and the trigger each compare the running ``fetch_ptr_d`` with
+  ``tail_q``, ``push_ptr`` or ``last_trig_ptr_q``). At 37 levels it is above
+  the budget. The comparisons can be made against ``fetch_ptr_q`` in parallel
+  and the result selected by priority, or the update split over the two
+  cycles of a sample period.
+- ``nbf_interp_engine`` multipliers and adder (``coef_q * tap_q``,
+  ``interp_q * weight_pipe_q[3]`` and ``product_q[0] + product_q[1]``). Each is
+  one register stage and 37 levels deep. They have 2.1 to 2.5 ns of margin and
+  the same depth at any size. A second stage inside the multiplier (partial
+  products, then the final add) is the fix if placement eats the margin.
+- ``nbf_tf_parser`` CRC. ``crc_q`` takes the CRC-32 of a whole 64-bit word in
+  one cycle, 27 levels.
+- ``nbf_tf_reader``. ``discard_beats_q`` depends on ``m_axi_arready_i`` through
+  28 levels behind a 3.5 ns input budget.
+
+The summation trees and the channel counts grow with ``NCH`` and are the paths
+most likely to get longer at the product size. We could not check them there.

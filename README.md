@@ -67,16 +67,36 @@ machine image and are checked, not installed. The other targets are
 
 ## Measured results
 
+Each figure was measured on this tree with the make target named beside it.
+
 | Target | Figure | Make target |
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
-| Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 33 of 33 pass (directed and random, fixed seeds) | `make test` |
-| Unit tests | sample memory 6 runs, delay generator 8 seeds, all pass | `make test` |
-| Delay accuracy | worst stair-step error 0.21875 sample against a limit of 0.21875 (bound 3/16 plus 1/32) | `make delays` |
+| Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
+| Top-level tests | all listed tests pass, directed and random on fixed seeds, with random initial state and assertions on | `make test` |
+| Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
+| Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`) |
+| Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
+| Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
+| Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
+| Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
+| Mutants of the units with their own testbenches | 6 of 8 killed, 1 proved equivalent by eqy, 1 waived with a reason | `make mutants` |
+| Synthesis, reduced build (16 channels, 2 beams) | 296,984 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +0.97 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+
+The accuracy study, its scenario and the segment counts are in
+`doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
+beam at a bound of 3/16 sample.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| See the closing list below | |
+| Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
+| Full-size synthesis not timed | Synthesis of the 64 x 4 build did not finish within the session (the reduced build took 38 minutes). Only the reduced build has a timing figure. |
+| Hold at the fast corner after synthesis | 25,778 endpoints fail hold by up to 0.50 ns before clock tree synthesis and hold repair, which run only in the layout flow. No layout has been run (`make pnr` does not exist yet). |
+| Mutants of the top-level units not in CI | Their 22 rows were run once against their top-level tests. Each needs a full testbench build of about five minutes, so they are kept out of `make mutants` for now. |
+| Fault campaign not built | There is no make target yet for the random campaign with corrupted table words, saturating bursts and early triggers. |
+| Register tests incomplete | Counter saturation at 0xFFFFFFFF cannot be reached in simulation and is not tested. |
+| Review case not run | The stream of largest tables at a 2,600-period trigger period with one early trigger is not run. A clip longer than the stuck run is not tested at the top level. |
+| Formal proofs | No SymbiYosys proof exists yet. |
+| Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
