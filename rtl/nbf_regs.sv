@@ -94,7 +94,7 @@ module nbf_regs
   } log_entry_t;
 
   // APB access
-  logic                                    ready_q;
+  logic                                    ready;
   logic                                    access;
   logic                                    write_access;
   logic                                    read_access;
@@ -188,16 +188,11 @@ module nbf_regs
     end
   endfunction
 
-  // Ready after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
+  // Ready follows the synchronized reset itself, so an access held across the
+  // release completes in the first cycle out of reset
+  assign ready = rst_ni;
 
-  assign access       = psel_i && penable_i && ready_q;
+  assign access       = psel_i && penable_i && ready;
   assign write_access = access && pwrite_i;
   assign read_access  = access && !pwrite_i;
   assign reg_addr     = {paddr_i[ApbAddrW-1:2], 2'b00};
@@ -301,7 +296,7 @@ module nbf_regs
 
   assign write_hit = write_access && mapped && writable;
   assign prdata_o = read_access ? read_data : '0;
-  assign pready_o = ready_q;
+  assign pready_o = ready;
   assign pslverr_o = access && (!mapped || (pwrite_i && !writable));
 
   // Control

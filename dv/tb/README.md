@@ -88,7 +88,15 @@ where the test does not need the full array.
 | `sw_disable_gain` | 16 channels disabled in `CH_ENABLE` are left out of the gain, then all 64 disabled give zeros and `NOCH` once channels have started |
 | `lock_majority` | one channel off phase from before `ENABLE` does not move the lock, and it is excluded from the next line only (`LAST_EXCL`) |
 | `fetch_time` | 4,866-word tables from a 512-byte aligned base, packed behind another table and from 0x0FF8 are each fetched in under 2,500 periods while a four-beam line of 2,600 samples runs |
+| `regs_reset_access` | reset value and access type of every register, `PSLVERR` on unmapped offsets and read-only writes with nothing changed, every byte lane of every writable register, and accesses started during and in the first cycle after reset |
+| `regs_irq_sources` | each interrupt status bit raised by its own event, `irq_o` against `IRQ_STATUS` and `IRQ_ENABLE`, write-one-to-clear, and clears placed from one cycle before to four cycles after a held end-of-line beat (a clear in the cycle of the beat must leave `LINE_DONE` set) |
+| `regs_log_counters` | 19 damaged lines give 16 log entries in order, overflow and 3 lost, one pop per read, and the counters match the end-of-line beats until `COUNTER_CLEAR` clears each part |
+| `regs_shadow_timing` | a frame written early is used only after `COMMIT` and not by a line already triggered, a coefficient bank written before a swap and committed after it reaches only the next line, and `OUT_SHIFT` and `CH_ENABLE` changed mid-line reach only the next line |
 | `case` | a case directory shared with the Python companion |
+| `reset_midline` | `rst_ni` asserted while a line's beats flow keeps AXI, stream, `pready_o` and `irq_o` low until the internal reset ends, an ID read held across the release completes in the first cycle after it, and the restarted lines are clean |
+| `reset_midburst` | a reset with table bursts outstanding drops them in the memory as well, no read or beat follows until the next commit, and the restarted lines are clean |
+| `reset_midstream` | a reset while the sink stalls a full output FIFO leaves no stale beat, and the restarted lines are clean |
+| `reset_first_cycle` | a write held across the release completes in the first cycle after reset, a read follows with no wait state, and a trigger and all-valid ADC words in that cycle are ignored (line numbers restart at 0) |
 
 ## Shared cases
 
