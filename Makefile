@@ -19,7 +19,7 @@ LINT_FLAGS   := --lint-only -Wall
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # Lint: Verilator -Wall and slang on the product and the reduced build
 lint:
