@@ -8,27 +8,25 @@ export DESIGN_NICKNAME = nbf_$(NBF_NCH)x$(NBF_NBEAM)
 export PLATFORM        = ihp-sg13g2
 
 # Sources
-# Units split into sub-modules keep them beside the parent in rtl/ without a
-# line in nbf.f, so slang searches rtl/ for them as Verilator does.
 export VERILOG_FILES        = $(addprefix $(NBF_ROOT)/,$(filter rtl/%.sv,$(shell cat $(NBF_ROOT)/rtl/nbf.f)))
 export VERILOG_INCLUDE_DIRS = $(NBF_ROOT)/rtl
 export VERILOG_DEFINES      = -D NBF_SRAM_MACRO
 export SYNTH_HDL_FRONTEND   = slang
-export SYNTH_SLANG_ARGS     = -G NCH=$(NBF_NCH) -G NBEAM=$(NBF_NBEAM) -y $(NBF_ROOT)/rtl --libext .sv
+export SYNTH_SLANG_ARGS     = -G NCH=$(NBF_NCH) -G NBEAM=$(NBF_NBEAM)
 export SDC_FILE             = $(NBF_ROOT)/syn/constraint.sdc
 
 # Synthesis
 # With abc inside the generic synth script, adders come out as slow ripple
-# chains. The flow maps them with its own adder pass and runs abc afterwards.
+# chains. The flow maps them to Kogge-Stone carry logic and runs its own
+# timed abc pass afterwards.
 export SYNTH_ARGS = -noabc
 
 # SRAM macros
-# They come from the PDK, never from the flow's platform folder.
+# The list follows the shapes that nbf_sram_1p and nbf_sram_2p map. Their
+# views come from the PDK, never from the flow's platform folder.
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_2P_256x32_c2_bm_bist \
-              RM_IHPSG13_1P_1024x64_c2_bm_bist \
-              RM_IHPSG13_1P_1024x16_c2_bm_bist \
-              RM_IHPSG13_1P_256x64_c2_bm_bist
+SRAM_MACROS := $(sort $(shell grep -ohE 'RM_IHPSG13_[0-9A-Za-z_]+' \
+                 $(NBF_ROOT)/rtl/nbf_sram_1p.sv $(NBF_ROOT)/rtl/nbf_sram_2p.sv))
 
 export CORNERS              = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
