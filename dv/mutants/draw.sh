@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-helper=dv/mutants/mutate.py
+mutate=dv/mutants/mutate.py
 top_list=dv/tests/top_tests.txt
 seed=${1:-nagoya}
 per_class=${2:-15}
@@ -29,7 +29,7 @@ if [[ -f $table ]]; then
   taken=$(grep -v '^#' "$table" | tail -n +2 | cut -f3,4)
 fi
 
-candidates=$(python3 "$helper" lines "${files[@]}")
+candidates=$(python3 "$mutate" lines "${files[@]}")
 if [[ -n $taken ]]; then
   candidates=$(awk -F'\t' 'NR == FNR { seen[$1 FS $2] = 1; next } !(($2 FS $3) in seen)' \
     <(echo "$taken") <(echo "$candidates"))
@@ -39,11 +39,11 @@ drawn=""
 for class in control datapath; do
   lines=$(awk -F'\t' -v class="$class" '$4 == class' <<<"$candidates" |
     shuf --random-source=<(yes "$seed-$class") |
-    python3 "$helper" spread "$per_class")
+    python3 "$mutate" spread "$per_class")
   drawn+=$(sort -t$'\t' -k2,2 -k3,3n <<<"$lines")$'\n'
 done
 
-rows=$(python3 "$helper" pick --seed "$seed" --first-id "$first_id" --top-list "$top_list" \
+rows=$(python3 "$mutate" pick --seed "$seed" --first-id "$first_id" --top-list "$top_list" \
   <<<"${drawn%$'\n'}")
 count=$(grep -c . <<<"$rows")
 last_id=$((first_id + count - 1))

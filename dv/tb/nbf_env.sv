@@ -1,4 +1,4 @@
-// Testbench environment with the components, register helpers, line planning and the run
+// Testbench environment with the components, register access tasks, line planning and the run
 class nbf_frame;
   bit [31:0] base;
   bit [31:0] stride;
