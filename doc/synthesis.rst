@@ -85,15 +85,14 @@ How the netlist is timed
 ------------------------
 
 The netlist that Yosys writes is not ready for timing. Nets such as the
-synchronized reset (12,727 pins in the reduced build) and ``phase`` are driven
-by a single flop with no buffer tree, and abc puts a buffer after most gates.
-Timed as it is, the reduced build shows a setup WNS of -311 ns that is all
+synchronized reset and ``phase`` (12,731 and 2,478 pins in the reduced build)
+are driven by a single flop with no buffer tree, and abc puts a buffer after
+most gates. Timed as it is, the reduced build shows a setup WNS of -311 ns that is all
 fanout. We therefore run ``remove_buffers`` and ``repair_design
 -pre_placement`` in OpenROAD before timing and report that slack as the
 result. The flow does the same later (it removes the abc buffers at floorplan
-and builds fanout trees after global placement), so nothing is hidden that
-layout would not fix. The slack of the raw netlist is still printed in the
-summary.
+and builds fanout trees after global placement). The slack of the raw
+netlist is still printed in the summary.
 
 Logic depth in the path tables counts the cells after the launch register,
 leaving out buffers. The team's budget is roughly 25 gate levels per stage.
@@ -110,43 +109,45 @@ Results
    * - Command
      - ``make synth NBF_NCH=16 NBF_NBEAM=2``
      - ``make synth``
+   * - Wall time of the command
+     - 44 min
+     - stopped after 54 min
    * - Synthesis run time (flow logs)
-     - 2,268 s
-     - did not finish in 54 min
+     - 2,005 s
+     - did not finish
    * - Standard cells as synthesized
-     - 555,820 (292,082 buffers)
+     - 555,406 (292,222 buffers)
      -
    * - SRAM macros
      - 24
      -
    * - Standard cell area as synthesized
-     - 6,408,628 um2
+     - 6,405,668 um2
      -
    * - SRAM macro area
      - 2,231,683 um2
      -
    * - Standard cells and area after fanout repair
-     - 296,984, 4,705,565 um2
+     - 296,922 and 4,709,252 um2
      -
    * - Setup WNS, slow 1p08V 125C
-     - +0.973 ns
+     - +1.308 ns
      -
-   * - Setup TNS, failing endpoints
-     - 0 ns, 0
+   * - Setup TNS and failing endpoints
+     - 0 ns and 0
      -
    * - Setup WNS of the raw netlist
-     - -311.5 ns
+     - -311.6 ns
      -
    * - Hold WNS, fast 1p32V
-     - -0.503 ns (25,778 endpoints)
+     - -0.503 ns (25,576 endpoints)
      -
 
-The reduced build meets setup at the slow corner with about 1 ns to spare.
-Hold fails by up to 0.5 ns before clock tree synthesis. The worst hold paths
-end at the data and address pins of the ring macros, whose hold time is
-0.37 ns at the fast corner on top of the 0.25 ns uncertainty, and at flops
-fed straight from another flop. The flow fixes these with hold buffers after
-clock tree synthesis.
+The reduced build meets setup at the slow corner with 1.3 ns to spare. Hold
+fails by up to 0.5 ns before clock tree synthesis. The worst hold paths end at
+the data pins of the ring macros (``u_sample_mem.g_chan[*].u_ring``), whose
+hold time at the fast corner is 0.37 ns on top of the 0.25 ns uncertainty.
+The flow fixes hold with buffers after clock tree synthesis.
 
 Registers per unit in the reduced build:
 
@@ -160,9 +161,9 @@ Registers per unit in the reduced build:
    * - ``u_interp``
      - 8,342
    * - ``u_line_ctrl``
-     - 4,705
+     - 4,706
    * - ``u_regs``
-     - 3,159
+     - 3,160
    * - ``u_stream_out``
      - 2,292
    * - ``u_delay_gen``
@@ -170,30 +171,34 @@ Registers per unit in the reduced build:
    * - ``u_ingest``
      - 1,701
    * - ``u_table_fetch``
-     - 1,561
+     - 1,560
    * - ``u_sum``
      - 798
 
 Product size
 ~~~~~~~~~~~~
 
-The product build did not finish within an hour, so we have no product
-figures. Elaboration, the memory size check and the generic synthesis passed
-in about 32 minutes. The netlist then handed to abc was 251 MB, about six
-times the reduced build's 40 MB, and abc was still mapping it 54 minutes into
-the run, when we stopped it. The reduced build takes 38 minutes in total, most
-of it in abc. Two ways to bring the product build within reach are the flow's
+We stopped the product build after 54 minutes, before it finished, so we
+have no product figures. It ran on an earlier state of the RTL. Elaboration,
+the memory size check and the generic synthesis passed in about 32 minutes.
+The netlist then handed to abc was 251 MB, about six times the 40 MB of the
+reduced build, and abc was still mapping it when we stopped the run.
+Synthesis of the reduced build takes 33 to 38 minutes, most of it in abc.
+
+Two changes could bring the product build within reach. One is the flow's
 area script for abc (``ABC_AREA=1``), which maps once where the speed script
-iterates six times, and synthesizing the lane reader, delay lane and
-interpolator engine once each and instancing them. The flow cannot do the
-second today because slang gives every instance its own module.
+iterates six times. The other is to synthesize the lane reader, delay lane
+and interpolator engine once each and instance them, which the flow cannot do
+today because slang gives every instance its own module.
 
 Worst paths
 -----------
 
-Worst path per register group in the reduced build, at the slow corner after
-fanout repair. Indices are folded, so one line stands for every bit and every
-channel or lane copy of a register (the ``ends`` column counts them).
+The table gives the worst path per register group in the reduced build, at
+the slow corner after fanout repair. Indices are folded, so one line stands
+for every bit and every channel or lane copy of a register, and the ``Ends``
+column counts them. ``u_engine`` is
+``u_interp.gen_channel[*].gen_engine[*].u_engine``.
 
 .. list-table::
    :header-rows: 1
@@ -203,56 +208,56 @@ channel or lane copy of a register (the ``ends`` column counts them).
      - Ends
      - Start
      - End
-   * - 0.973
-     - 11
+   * - 1.308
+     - 10
      - 32
      - ``paddr_i``
      - ``prdata_o``
-   * - 1.223
-     - 22
-     - 960
-     - ``paddr_i``
-     - ``u_regs.cnt_q``
-   * - 1.478
-     - 37
-     - 12
-     - ``u_line_ctrl.swap_ptr_q``
-     - ``u_line_ctrl.fetch_ptr_q``
-   * - 1.505
-     - 10
+   * - 1.575
+     - 8
      - 1
      - ``paddr_i``
      - ``pslverr_o``
-   * - 2.140
-     - 37
+   * - 1.603
+     - 35
+     - 12
+     - ``u_line_ctrl.swap_ptr_q``
+     - ``u_line_ctrl.fetch_ptr_q``
+   * - 2.074
+     - 26
+     - 18
+     - ``m_axi_arready_i``
+     - ``u_table_fetch.u_reader.discard_beats_q``
+   * - 2.160
+     - 36
+     - 1,792
+     - ``u_engine.coef_q``
+     - ``u_engine.product_q``
+   * - 2.331
+     - 30
+     - 7,808
+     - ``u_line_ctrl.last_trig_ptr_q``
+     - ``u_line_ctrl.queue_q``
+   * - 2.362
+     - 26
+     - 64
+     - ``u_table_fetch.u_parser.hdr``
+     - ``u_table_fetch.u_parser.crc_q``
+   * - 2.526
+     - 3
+     - 32
+     - ``u_codes`` macro, ``A_DOUT``
+     - ``u_table_fetch.u_buffers.codes_low_q``
+   * - 2.528
+     - 3
+     - 64
+     - ``u_codes`` macro, ``A_DOUT``
+     - ``u_table_fetch.u_buffers.seg_codes_o``
+   * - 2.585
+     - 36
      - 336
      - ``u_engine.weight_pipe_q``
      - ``u_engine.apod_q``
-   * - 2.196
-     - 27
-     - 64
-     - ``u_parser.hdr``
-     - ``u_parser.crc_q``
-   * - 2.267
-     - 37
-     - 1,792
-     - ``u_engine.tap_q``
-     - ``u_engine.product_q``
-   * - 2.377
-     - 28
-     - 18
-     - ``m_axi_arready_i``
-     - ``u_reader.discard_beats_q``
-   * - 2.525
-     - 37
-     - 928
-     - ``u_engine.product_q``
-     - ``u_engine.pair_sum_q``
-   * - 2.528
-     - 3
-     - 32
-     - ``u_codes`` macro ``A_DOUT``
-     - ``u_buffers.codes_low_q``
 
 No path fails, so nothing has to change in the RTL for the reduced build. The
 paths with the least margin are the ones to watch after placement and at the
@@ -260,29 +265,33 @@ product size:
 
 - ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` are combinational
   from ``paddr_i`` through the ``unique case`` decode and read mux, so the path
-  uses both port budgets. If it fails, the read mux can be registered in the
+  uses both port budgets. If it fails, the read mux can be evaluated in the
   APB setup phase, when ``paddr_i`` is already stable, and ``prdata_o`` driven
-  from that register in the access phase.
-- ``nbf_regs`` counters. ``cnt_clear`` goes through the full decode
-  (``write_hit`` needs ``mapped`` and ``writable``) before it steers every
-  ``cnt_q``. Registering ``cnt_clear`` and applying it one cycle later cuts
-  the path at the port.
+  from a register in the access phase.
 - ``nbf_line_ctrl`` queue pointers. ``fetch_ptr_d`` is updated by a chain of
   compare and increment steps in one ``always_comb`` (the swap, the
   retirements and the trigger each compare the running ``fetch_ptr_d`` with
-  ``tail_q``, ``push_ptr`` or ``last_trig_ptr_q``). At 37 levels it is above
+  ``tail_q``, ``push_ptr`` or ``last_trig_ptr_q``). At 35 levels it is over
   the budget. The comparisons can be made against ``fetch_ptr_q`` in parallel
-  and the result selected by priority, or the update split over the two
-  cycles of a sample period.
-- ``nbf_interp_engine`` multipliers and adder (``coef_q * tap_q``,
-  ``interp_q * weight_pipe_q[3]`` and ``product_q[0] + product_q[1]``). Each is
-  one register stage and 37 levels deep. They have 2.1 to 2.5 ns of margin and
-  the same depth at any size. A second stage inside the multiplier (partial
-  products, then the final add) is the fix if placement eats the margin.
+  and the result picked by priority, or the update split over the two cycles
+  of a sample period.
+- ``nbf_line_ctrl`` queue writes. ``last_trig_ptr_q`` selects the last
+  triggered entry through a 32-way read mux (``cut_rep_count``, ``cut_w0``,
+  ``cut_done``), the trigger logic updates it and the result is written back
+  into ``queue_q`` (30 levels, 7,808 register bits). A copy of that entry in
+  its own register takes the read mux out of the path.
+- ``nbf_tf_reader``. ``issue`` depends on ``m_axi_arready_i``, and
+  ``discard_beats_d`` adds ``own_beats_d`` right after ``own_beats_d`` has
+  been through its own add and subtract. That makes two adders behind a 3.5 ns
+  input budget (26 levels). Adding the issued burst to the count one cycle
+  later, from a register, leaves one.
+- ``nbf_interp_engine`` multipliers (``coef_q * tap_q`` into ``product_q`` and
+  ``interp_q * weight_pipe_q[3]`` into ``apod_q``). Each is one register stage
+  and 36 levels deep, with 2.2 to 2.6 ns of margin, and has the same depth at
+  any size. A second stage inside the multiplier (partial products, then the
+  final add) is the fix if placement eats the margin.
 - ``nbf_tf_parser`` CRC. ``crc_q`` takes the CRC-32 of a whole 64-bit word in
-  one cycle, 27 levels.
-- ``nbf_tf_reader``. ``discard_beats_q`` depends on ``m_axi_arready_i`` through
-  28 levels behind a 3.5 ns input budget.
+  one cycle, 26 levels.
 
 The summation trees and the channel counts grow with ``NCH`` and are the paths
 most likely to get longer at the product size. We could not check them there.

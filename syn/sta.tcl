@@ -52,14 +52,16 @@ foreach inst [$block getInsts] {
     dict incr unit_registers $unit
   }
 }
+
+# Slack as synthesized
 set raw_wns [worst_slack -max -corner slow]
 set raw_tns [total_negative_slack -max -corner slow]
 
 # Fanout repair
-# The netlist still has the reset and phase nets driving thousands of pins
-# and the buffers that abc puts after most gates. We remove those
-# buffers and build fanout trees before timing, as the flow does before
-# placement, so that the slack shows the logic rather than the fanout.
+# The reset and phase nets drive thousands of pins straight from a flop, and
+# abc leaves a buffer after most gates. We remove those buffers and build
+# fanout trees before timing, as the flow does around placement, so the slack
+# shows the logic rather than the fanout.
 remove_buffers
 repair_design -pre_placement
 set repaired [cell_totals $block $dbu]

@@ -81,7 +81,7 @@ Each figure was measured on this tree with the make target named beside it.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
 | Mutants of the units with their own testbenches | 6 of 8 killed, 1 proved equivalent by eqy, 1 waived with a reason | `make mutants` |
-| Synthesis, reduced build (16 channels, 2 beams) | 296,984 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +0.97 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Synthesis, reduced build (16 channels, 2 beams) | 296,922 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.31 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
@@ -92,8 +92,8 @@ beam at a bound of 3/16 sample.
 | Item | Reason |
 | --- | --- |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Full-size synthesis not timed | Synthesis of the 64 x 4 build did not finish in 54 minutes (the reduced build took 38 minutes). Only the reduced build has a timing figure. |
-| Hold at the fast corner after synthesis | 25,778 endpoints fail hold by up to 0.50 ns before clock tree synthesis and hold repair, which run only in the layout flow. No layout has been run (`make pnr` does not exist yet). |
+| Full-size synthesis not timed | Synthesis of the 64 x 4 build did not finish in 54 minutes (synthesis of the reduced build took 33 minutes). Only the reduced build has a timing figure. |
+| Hold at the fast corner after synthesis | 25,576 endpoints fail hold by up to 0.50 ns before clock tree synthesis and hold repair, which run only in the layout flow. No layout has been run (`make pnr` does not exist yet). |
 | Mutants of the top-level units not in CI | Their 22 rows were run once with `dv/mutants/run.sh` (rows m03 to m30, with the later catching tests of `dv/mutants/retest.txt` for m04, m12, m13 and m14): 16 killed and 6 survived (m07, m15, m21, m25, m26, m27). The survivors still need a test or a proof. Each row needs a full testbench build of about five minutes, so these rows are not in `make mutants` yet. |
 | Fault campaign not built | There is no make target yet for the random campaign with corrupted table words, saturating bursts and early triggers. |
 | Register tests incomplete | Counter saturation at 0xFFFFFFFF cannot be reached in simulation and is not tested. |
