@@ -54,6 +54,11 @@ accuracy:
 delays:
 	python3 dv/py/accuracy.py delays --build $(BUILD)/delays
 
+# SymbiYosys proofs at small sizes, one .sby file each
+.PHONY: formal
+formal:
+	dv/formal/run.sh $(BUILD)/formal
+
 # Planted test bugs of the units listed in dv/mutants/in_ci.txt
 .PHONY: mutants
 mutants:
