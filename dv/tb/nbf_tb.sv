@@ -91,7 +91,7 @@ module nbf_tb;
     string test;
     int seed;
     nbf_env env;
-    nbf_tests_reset tests;
+    nbf_tests_fetch tests;
     if (!$value$plusargs("TEST=%s", test)) test = "clean_b4";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     nbf_log::test = test;

@@ -37,4 +37,8 @@ package nbf_tb_pkg;
   `include "nbf_tests.sv"
   `include "nbf_tests_regs.sv"
   `include "nbf_tests_reset.sv"
+  `include "nbf_tests_faults.sv"
+  `include "nbf_tests_errors.sv"
+  `include "nbf_tests_line.sv"
+  `include "nbf_tests_fetch.sv"
 endpackage

@@ -1,0 +1,15 @@
+// Line queue and end-of-line tests at the top level
+class nbf_tests_line extends nbf_tests_errors;
+
+  function new(nbf_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_extra(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: super.run_extra(name, found);
+    endcase
+  endtask
+
+endclass
