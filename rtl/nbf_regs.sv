@@ -190,7 +190,7 @@ module nbf_regs
 
   // Ready follows the synchronized reset itself, so an access held across the
   // release completes in the first cycle out of reset
-  assign ready = rst_ni;
+  assign ready        = rst_ni;
 
   assign access       = psel_i && penable_i && ready;
   assign write_access = access && pwrite_i;
@@ -403,7 +403,7 @@ module nbf_regs
     end
   end
 
-  assign eol_damaged = eol_valid_q && (eol_flags_q != '0);
+  assign eol_damaged = eol_valid_q && (eol_flags_q[NumFlags-1:0] != '0);
 
   // Last line
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,8 +570,19 @@ module nbf_regs
   `NBF_ASSERT(LogPopNeedsEntry, log_pop |-> log_count_q != '0)
   `NBF_ASSERT(IrqMatchesStatus, irq_q == |(irq_status_q & irq_enable_q))
   `NBF_ASSERT(CoefPendingClears, activate_i && !coef_commit |=> !coef_pending_q)
+  `NBF_ASSERT(CommitFrameSteady, commit_q |-> $stable(frame_o))
+  `NBF_ASSERT(CoefTaken, activate_i && coef_pending_q |=> coef_active_q == $past(coef_shadow_q))
+  `NBF_ASSERT(CoefKeptOtherwise, !(activate_i && coef_pending_q) |=> $stable(coef_active_q))
+  `NBF_ASSERT(CoefCommitStaysPending, coef_commit |=> coef_pending_q)
+  `NBF_ASSERT(LostSaturates, log_lost_q == LostMax && !log_clear |=> log_lost_q == LostMax)
   for (genvar i = 0; i < NumCounters; i++) begin : g_cnt_check
     `NBF_ASSERT(CounterNeverDecreases, !cnt_clear |=> cnt_q[i] >= $past(cnt_q[i]))
+    `NBF_ASSERT(CounterStepsByOne, !cnt_clear |=> cnt_q[i] - $past(cnt_q[i]) <= CntW'(1))
+    `NBF_ASSERT(CounterSaturates, cnt_q[i] == CntMax && !cnt_clear |=> cnt_q[i] == CntMax)
+  end
+  for (genvar i = 0; i < NumIrq; i++) begin : g_irq_check
+    `NBF_ASSERT(IrqEventWins, irq_event[i] |=> irq_status_q[i])
+    `NBF_ASSERT(IrqClearDrops, irq_clear[i] && !irq_event[i] |=> !irq_status_q[i])
   end
   `NBF_ASSERT_KNOWN(IrqKnown, irq_q)
   `NBF_ASSERT_KNOWN(SlaveErrorKnown, pslverr_o)
