@@ -804,6 +804,7 @@ module nbf_line_ctrl
       PendingFetchRuns,
       !(pend_q.valid && !pend_q.decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line_q)))
   `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
+  `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
   `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_step_d && !commit_i))
   `NBF_ASSERT(StageConsumed, !(!phase_i && stage_valid_q))
 
