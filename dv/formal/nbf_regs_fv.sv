@@ -2,28 +2,28 @@
 module nbf_regs_fv
   import nbf_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         psel_i,
-    input logic                         penable_i,
-    input logic                         pwrite_i,
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        psel_i,
+    input logic                        penable_i,
+    input logic                        pwrite_i,
     input logic         [ApbAddrW-1:0] paddr_i,
     input logic         [ApbDataW-1:0] pwdata_i,
     input logic         [         3:0] pstrb_i,
     input logic         [         2:0] pprot_i,
-    input logic                         activate_i,
-    input logic                         locked_i,
-    input logic                         frame_active_i,
-    input logic                         busy_i,
-    input logic                         fetch_busy_i,
-    input fetch_state_e                 fetch_state_i,
+    input logic                        activate_i,
+    input logic                        locked_i,
+    input logic                        frame_active_i,
+    input logic                        busy_i,
+    input logic                        fetch_busy_i,
+    input fetch_state_e                fetch_state_i,
     input logic         [   LineW-1:0] next_line_i,
-    input logic                         last_valid_i,
+    input logic                        last_valid_i,
     input logic         [        15:0] last_sat_i,
     input logic         [        15:0] last_stuck_i,
     input logic         [        15:0] last_mis_i,
     input logic         [        15:0] last_excl_i,
-    input logic                         eol_fire_i,
+    input logic                        eol_fire_i,
     input logic         [OutDataW-1:0] eol_word_i
 );
 
@@ -251,26 +251,28 @@ module nbf_regs_fv
 `endif
 
 `ifdef NBF_FV_COMMIT
-  // APB protocol of the requester
+  // APB protocol of the requester, with wait states while pready is low
   logic setup_q;
-  logic [ApbAddrW-1:0] setup_addr_q;
-  logic setup_write_q;
-  logic [ApbDataW-1:0] setup_data_q;
-  logic [3:0] setup_strobe_q;
+  logic waiting_q;
+  logic [ApbAddrW-1:0] before_addr_q;
+  logic before_write_q;
+  logic [ApbDataW-1:0] before_data_q;
+  logic [3:0] before_strobe_q;
 
   always_ff @(posedge clk_i) begin
-    setup_q        <= psel_i && !penable_i;
-    setup_addr_q   <= paddr_i;
-    setup_write_q  <= pwrite_i;
-    setup_data_q   <= pwdata_i;
-    setup_strobe_q <= pstrb_i;
+    setup_q         <= psel_i && !penable_i;
+    waiting_q       <= psel_i && penable_i && !pready;
+    before_addr_q   <= paddr_i;
+    before_write_q  <= pwrite_i;
+    before_data_q   <= pwdata_i;
+    before_strobe_q <= pstrb_i;
   end
 
   always_comb begin
     if (penable_i) begin
-      assume (psel_i && setup_q);
-      assume (paddr_i == setup_addr_q && pwrite_i == setup_write_q);
-      assume (pwdata_i == setup_data_q && pstrb_i == setup_strobe_q);
+      assume (psel_i && (setup_q || waiting_q));
+      assume (paddr_i == before_addr_q && pwrite_i == before_write_q);
+      assume (pwdata_i == before_data_q && pstrb_i == before_strobe_q);
     end
   end
 
@@ -312,7 +314,7 @@ module nbf_regs_fv
         shadow_q.stride <= merge(shadow_q.stride);
       end
       if (hits(RegFrameLines)) begin
-        shadow_q.lines <= merge(32'(shadow_q.lines))[15:0];
+        shadow_q.lines <= merge(32'(shadow_q.lines)) [15:0];
       end
       if (hits(RegFrameMode)) begin
         if (pstrb_i[0]) begin
@@ -327,7 +329,7 @@ module nbf_regs_fv
         end
       end
       if (hits(RegFrameLength)) begin
-        shadow_q.cfg.length <= merge(32'(shadow_q.cfg.length))[LenW-1:0];
+        shadow_q.cfg.length <= merge(32'(shadow_q.cfg.length)) [LenW-1:0];
       end
       commit_due_q <= hits(RegCtrl) && pstrb_i[0] && pwdata_i[1];
       stop_due_q   <= hits(RegCtrl) && pstrb_i[0] && pwdata_i[2];
