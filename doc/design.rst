@@ -192,3 +192,57 @@ trigger makes empty is removed from the tail and counted in the
 entry is before it. Non-empty lines in flight are at most ``2 + (LAG + 10 -
 GAP) / (GAP + 1)``, which is 31, so the queue never overflows. Entries leave
 from the head, one per sample period, once they are done.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file in ``dv/formal``. The proofs are
+k-inductions on the real modules, with every input free except where the
+table says otherwise, so they hold from any reachable state and not only
+near reset. Each property compares a cycle with the one or two before it,
+and the depth only has to cover that history and the reset. The same
+properties are written as concurrent assertions in the RTL, which run in
+every Verilator test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module
+     - Property
+     - Depth
+   * - ``regs_counters``
+     - ``nbf_regs``
+     - The 15 event counters at their full 32 bits and the 16-bit lost count
+       of the error log step by at most one, hold at their top value and
+       never wrap. A clear with an event leaves 1. A counter stepping to
+       0xFFFFFFFF sets ``COUNTER_SAT``. Counter events and clears match the
+       end-of-line beat and the APB write at the ports
+     - 4
+   * - ``regs_irq``
+     - ``nbf_regs``
+     - An interrupt event sets its status bit even when its clear lands in
+       the same cycle, a clear alone drops the bit, a bit with neither holds,
+       and ``irq_o`` is the OR of the enabled bits. Events and clears match
+       the ports
+     - 4
+   * - ``regs_commit``
+     - ``nbf_regs`` under the APB4 protocol, ``activate_i`` free
+     - ``frame_o`` always equals the frame shadow as written with its byte
+       strobes, ``commit_o`` and ``stop_o`` pulse in the cycle after their
+       ``CTRL`` write, and the frame is steady in the commit cycle. A
+       ``COEF_COMMIT`` that meets an activate stays pending and the activate
+       takes the earlier bank
+     - 4
+   * - ``regs_commit_line``
+     - ``nbf_line_ctrl``
+     - No fetch starts in the cycle of a commit
+     - 3
+
+The second half of the commit rule, that the delayed fetch reads table 0 of
+the new frame, is not proved. Its induction fails from unreachable queue
+states in which a queued line carries the next line number, and we would
+have to state the queue invariants to close it. The top-level test
+``regs_commit_fetch`` covers it instead by moving a commit across the fetch
+start one cycle at a time. Counter saturation cannot be reached in
+simulation, so ``COUNTER_SAT`` is raised only in ``regs_counters``.

@@ -804,8 +804,46 @@ with ``pstrb_i`` low are not written. Address bits 1:0 are ignored.
 
 Shadow registers are copied at the points given in the frames section and for
 ``COEF`` at the first swap after ``COEF_COMMIT``. Reading a shadow register
-returns the shadow value. The counters saturate at 0xFFFFFFFF. An error log
-entry is written for every damaged line. Interrupt status bits are set by
-their events and cleared by writing 1. An event in the same cycle as the clear
-of its bit leaves the bit set. ``irq_o`` is high when any enabled status bit is
-set.
+returns the shadow value. A ``COEF_COMMIT`` write that lands in the cycle of a
+swap's coefficient switch does not take part in it. That swap keeps the bank
+of any earlier commit, and the new commit stays pending for the next swap.
+
+The register file registers every end-of-line beat at its handshake on the
+stream port and acts on it in the next cycle (its event cycle). Counters, log,
+``LAST_STATUS`` and interrupt status read the new values from the cycle after
+that. Each beat is counted in ``CNT_LINES`` and in the counter of
+each of its flags, and a beat with any flag is also counted in
+``CNT_DAMAGED``. The counters saturate at 0xFFFFFFFF and never wrap. A counter
+clear in the same cycle as a counted beat leaves that counter at 1.
+
+An error log entry is written for every damaged line. The log holds 16
+entries. A damaged line that finds it full is lost, which sets the overflow
+flag and adds one to the lost count (saturating at 0xFFFF). A pop in the same
+cycle as a new entry is taken first, so a full log still accepts the entry. A
+log clear in the same cycle as a new entry leaves just that entry.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - 0 ``LINE_DONE``
+     - every end-of-line beat
+   * - 1 ``LINE_DAMAGED``
+     - an end-of-line beat with any flag
+   * - 2 ``TABLE_ERROR``
+     - an end-of-line beat with ``TABLE_CRC``, ``TABLE_AXI`` or
+       ``TABLE_FORMAT``
+   * - 3 ``MISSING_TRIGGER``
+     - an end-of-line beat with ``MISSING_TRIGGER``
+   * - 4 ``TRUNCATED``
+     - an end-of-line beat with ``TRUNCATED``
+   * - 5 ``LOG_OVERFLOW``
+     - a damaged line lost because the error log was full
+   * - 6 ``COUNTER_SAT``
+     - a counter stepping to 0xFFFFFFFF
+
+Interrupt status bits are cleared by writing 1. An event in the same cycle as
+the access phase of the clear of its bit leaves the bit set. ``irq_o`` is high
+when any enabled status bit is set and changes in the same cycle as those
+bits.
