@@ -72,6 +72,12 @@ module nbf_tb;
   // Lane delays of the delay generator
   assign probe.lane_tau = dut.u_delay_gen.lane_tau_o;
 
+  // Frame commit against the fetch start
+  assign probe.commit = dut.reg_commit;
+  assign probe.activate = dut.tf_activate;
+  assign probe.fetch_start = dut.tf_start;
+  assign probe.fetch_addr = dut.tf_addr;
+
   // Edges from the release of rst_ni to the first rready, for the log
   initial begin
     int edges = 0;

@@ -168,9 +168,17 @@ interface nbf_probe_if (
   localparam int unsigned NBEAM = `NBF_TB_NBEAM;
 
   logic [NBEAM*NCH*13-1:0] lane_tau;
+  logic commit;
+  logic activate;
+  logic fetch_start;
+  logic [31:0] fetch_addr;
 
   clocking cb @(posedge clk);
     default input #1step;
     input lane_tau;
+    input commit;
+    input activate;
+    input fetch_start;
+    input fetch_addr;
   endclocking
 endinterface

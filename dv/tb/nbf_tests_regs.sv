@@ -18,6 +18,7 @@ class nbf_tests_regs extends nbf_tests;
       "regs_irq_sources": regs_irq_sources();
       "regs_log_counters": regs_log_counters();
       "regs_shadow_timing": regs_shadow_timing();
+      "regs_commit_fetch": regs_commit_fetch();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -674,5 +675,159 @@ class nbf_tests_regs extends nbf_tests;
     expect_value(RegStatus, 32'h0, 32'h10, "COEF_PENDING after the swap");
     checks_done = 1'b1;
   endtask
+
+  // Frame commit against the fetch start that follows a swap
+  longint probe_activate[$];
+  longint probe_commit[$];
+  longint probe_start[$];
+  bit [31:0] probe_addr[$];
+
+  task watch_probe();
+    virtual nbf_probe_if probe = env.taus.vif;
+    bit activate_before = 1'b0;
+    forever begin
+      @(probe.cb);
+      if (probe.cb.activate === 1'b1 && !activate_before) probe_activate.push_back(now());
+      activate_before = probe.cb.activate === 1'b1;
+      if (probe.cb.commit === 1'b1) probe_commit.push_back(now());
+      if (probe.cb.fetch_start === 1'b1) begin
+        probe_start.push_back(now());
+        probe_addr.push_back(probe.cb.fetch_addr);
+      end
+    end
+  endtask
+
+  task regs_commit_fetch();
+    int len = 100;
+    int spacing = Lag + 60;
+    int delays[$] = '{16, 0, 1, 2, 3, 4, 5, 6, 7};
+    int w0[$];
+    nbf_frame frames[$];
+    if (!require(16, 2)) return;
+    for (int k = 0; k <= delays.size(); k++) begin
+      nbf_frame f = new_frame(0, 1'b0, 0, 16, len);
+      for (int j = 0; j < 2; j++) f.tables.push_back(random_table(f, 6));
+      frames.push_back(f);
+    end
+    env.mem.latency = 16;
+    setup(frames[0], 40 + spacing * (delays.size() + 1) + 800);
+    for (int k = 1; k < frames.size(); k++) env.place_frame(frames[k]);
+    env.stim.fill_noise(rng, 40 + spacing * (delays.size() + 1) + 800);
+
+    // Line k runs on table 0 of frame k, and frame k + 1 is committed at its swap
+    for (int k = 0; k <= delays.size(); k++) begin
+      w0.push_back(40 + spacing * k);
+      void'(env.plan_trigger(w0[k]));
+      if (k == delays.size()) break;
+      env.plan_write(w0[k] + 100, RegFrameBase, frames[k+1].base);
+      env.plan_write(w0[k] + 100, RegFrameStride, frames[k+1].stride);
+      env.plan_write(w0[k] + 100, RegFrameLines, 32'(frames[k+1].lines));
+      env.plan_write(w0[k] + 100, RegFrameMode, env.mode_word(frames[k+1]));
+      env.plan_write(w0[k] + 100, RegFrameLength, 32'(frames[k+1].length));
+      env.plan_commit(frames[k+1]);
+    end
+    env.evaluate();
+    env.expect_clean();
+    foreach (w0[k])
+      if (env.lines[k].table_addr != frames[k].base)
+        nbf_log::error($sformatf("regs_commit_fetch: line %0d not planned on table 0", k));
+    fork
+      watch_probe();
+      commit_fetch_checks(frames, w0, delays);
+    join_none
+    env.run(1'b0);
+    wait (checks_done);
+    report_commit_fetch(frames, delays);
+    env.finish();
+  endtask
+
+  // The first attempt commits well after the fetch start, which gives the start's lag behind
+  // the activate. The others start the write just before the swap period and move the commit by
+  // one cycle each across the fetch start.
+  task commit_fetch_checks(nbf_frame frames[$], int w0[$], int delays[$]);
+    virtual nbf_probe_if probe = env.taus.vif;
+    foreach (delays[k]) begin
+      if (k == 0) begin
+        env.adc.wait_index(w0[k] + Lag - Gap - 4);
+        do @(probe.cb); while (probe.cb.activate !== 1'b1);
+      end else begin
+        env.adc.wait_index(w0[k] + Lag - Gap - 2);
+      end
+      repeat (delays[k]) @(probe.cb);
+      env.apb.write(RegCtrl, 32'h3);
+    end
+    checks_done = 1'b1;
+  endtask
+
+  function longint first_after(longint times[$], longint from);
+    foreach (times[k]) if (times[k] >= from) return times[k];
+    return -1;
+  endfunction
+
+  function void report_commit_fetch(nbf_frame frames[$], int delays[$]);
+    longint lag;
+    bit aligned = 1'b0;
+    if (probe_activate.size() < delays.size()) begin
+      nbf_log::error($sformatf("regs_commit_fetch: %0d activates seen", probe_activate.size()));
+      return;
+    end
+    lag = first_after(probe_start, probe_activate[0]) - probe_activate[0];
+    if (lag <= 0 || lag > 8) begin
+      nbf_log::error($sformatf("regs_commit_fetch: fetch start %0d cycles after the activate", lag
+                     ));
+      return;
+    end
+    foreach (delays[k]) begin
+      longint activate = probe_activate[k];
+      longint due = activate + lag - 1;
+      longint commit = first_after(probe_commit, activate - 16);
+      longint expected = commit + 2;
+      bit [31:0] old_table = frames[k].base + frames[k].stride;
+      bit [31:0] new_table = frames[k+1].base;
+      bit new_seen = 1'b0;
+
+      // A commit up to the due cycle leaves one fetch, of the new table 0, in the cycle after
+      // the later of the two. A later commit cancels the fetch of table 1 and starts table 0.
+      if (commit < due) expected = due + 1;
+      foreach (probe_start[j]) begin
+        longint at = probe_start[j];
+        if (at < activate || at > commit + 40) continue;
+        if (at == commit + 1)
+          nbf_log::error($sformatf("attempt %0d: a fetch started in the cycle of the commit", k));
+        if (at == expected && probe_addr[j] == new_table) new_seen = 1'b1;
+        if (commit <= due && probe_addr[j] != new_table)
+          nbf_log::error($sformatf(
+                         "attempt %0d: commit %0d cycles from the fetch start, fetch at 0x%08h",
+                         k,
+                         commit - due,
+                         probe_addr[j]
+                         ));
+        if (commit > due && at == due + 1 && probe_addr[j] != old_table)
+          nbf_log::error($sformatf(
+                         "attempt %0d: fetch before the commit at 0x%08h, table 1 is at 0x%08h",
+                         k,
+                         probe_addr[j],
+                         old_table
+                         ));
+      end
+      nbf_log::info($sformatf(
+                    "attempt %0d: commit %0d cycles after the fetch start was due, table 0 %s",
+                    k,
+                    commit - due,
+                    new_seen ? $sformatf(
+                        "fetched %0d cycles after it", expected - due
+                    ) : "missing"
+                    ));
+      if (!new_seen)
+        nbf_log::error($sformatf(
+                       "attempt %0d: no fetch of table 0 of the new frame %0d cycles after the due start",
+                       k,
+                       expected - due
+                       ));
+      if (commit == due) aligned = 1'b1;
+    end
+    if (!aligned)
+      nbf_log::error("regs_commit_fetch: no commit landed in the cycle of a fetch start");
+  endfunction
 
 endclass
