@@ -199,7 +199,8 @@ Formal proofs
 ``make formal`` runs every SymbiYosys file in ``dv/formal``. The proofs are
 k-inductions on the real modules, with every input free except where the
 table says otherwise, so they hold from any reachable state and not only
-near reset. Each property compares a cycle with the one or two before it,
+near reset. The modules are built with 16 channels, which only narrows the
+channel mask ports. Each property compares a cycle with the one or two before it,
 and the depth only has to cover that history and the reset. The same
 properties are written as concurrent assertions in the RTL, which run in
 every Verilator test.

@@ -1,4 +1,4 @@
-// Proof harness of nbf_regs; the .sby file picks the property group by define
+// Proof harness of nbf_regs, with the property group chosen by a define in each .sby file
 module nbf_regs_fv
   import nbf_pkg::*;
 (
