@@ -40,6 +40,8 @@ class nbf_env;
   string out_file = "";
   longint limit_cycles = 400_000;
   int drain_periods = 64;
+  bit summary;
+  int hangs;
 
   // Register state that the planned lines will see
   nbf_frame frame;
@@ -108,6 +110,7 @@ class nbf_env;
       @(ctl.cb);
       cycle++;
       if (cycle > limit_cycles) begin
+        hangs++;
         nbf_log::error($sformatf("hang: test still running after %0d cycles", limit_cycles));
         finish(1'b0);
       end
@@ -389,6 +392,7 @@ class nbf_env;
     if (!model_only) begin
       sb.final_check();
       taus.final_check();
+      if (summary) sb.summary(hangs);
       nbf_log::info($sformatf(
                     "axi: %0d bursts, %0d beats, at most %0d outstanding",
                     mem.bursts,

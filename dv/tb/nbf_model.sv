@@ -7,6 +7,8 @@ class nbf_model;
   byte events[];
   int recip[65];
   bit [31:0] crc_table[256];
+  // Flags that still leave a valid line's data checked
+  bit [15:0] exact_flags = '0;
 
   localparam byte EventSat = 8'h01;
   localparam byte EventMisaligned = 8'h02;
@@ -300,13 +302,15 @@ class nbf_model;
       return;
     end
 
-    if (ln.aborted) flags[FlagAborted] = 1'b1;
     if (d.flags != 0) begin
       flags |= d.flags;
       ln.dont_care[FlagNotReady] = 1'b1;
     end
     if (ln.table_not_ready) flags[FlagNotReady] = 1'b1;
     ln.valid = (flags & InvalidFlags) == 0;
+
+    // An invalid line has no output to cut
+    if (ln.aborted && ln.valid) flags[FlagAborted] = 1'b1;
     ln.window_end = ln.valid ? ln.w0 + ln.len_eff - 1 + Lag : ln.swap;
 
     // Channel events in the window
@@ -320,7 +324,7 @@ class nbf_model;
 
     if (ln.valid) datapath(ln, d, flags);
     ln.exp_flags  = flags;
-    ln.check_data = ln.valid && flags == 0;
+    ln.check_data = ln.valid && (flags & ~exact_flags) == 0;
   endfunction
 
   function void datapath(nbf_line ln, nbf_decoded d, ref bit [15:0] flags);

@@ -47,6 +47,7 @@ class nbf_scoreboard;
       ln.beats_seen++;
       ln.seen_data.push_back(data);
       if (!ln.valid) begin
+        ln.mismatches++;
         nbf_log::error($sformatf(
                        "line %0d: data beat on a line expected invalid (flags 0x%04h)",
                        ln.line_no,
@@ -55,6 +56,7 @@ class nbf_scoreboard;
         return;
       end
       if (n >= ln.len_eff) begin
+        ln.mismatches++;
         nbf_log::error($sformatf(
                        "line %0d: data beat %0d past the length %0d", ln.line_no, n, ln.len_eff));
         return;
@@ -62,11 +64,14 @@ class nbf_scoreboard;
       if (!ln.check_data) return;
       compared++;
       for (int b = 0; b < 4; b++) begin
-        if (data[16*b+:16] != ln.exp_data[n][16*b+:16])
+        if (data[16*b+:16] != ln.exp_data[n][16*b+:16]) begin
+          ln.mismatches++;
           mismatch(ln, n, b, int'(shortint'(ln.exp_data[n][16*b+:16])),
                    int'(shortint'(data[16*b+:16])));
+        end
       end
-      if (user != ln.exp_user[n])
+      if (user != ln.exp_user[n]) begin
+        ln.mismatches++;
         nbf_log::error($sformatf(
                        "MISMATCH test=%s seed=%0d line=%0d index=%0d tuser expected=0x%02h seen=0x%02h",
                        nbf_log::test,
@@ -76,17 +81,22 @@ class nbf_scoreboard;
                        ln.exp_user[n],
                        user
                        ));
+      end
     end else begin
       int line_no = int'(data[15:0]);
       int delivered = int'(data[30:16]);
       bit [15:0] flags = data[47:32];
       bit [15:0] diff = (flags ^ ln.exp_flags) & ~ln.dont_care;
       eol_beats++;
+      ln.eol_seen = 1'b1;
+      ln.seen_flags = flags;
       if (line_no != (ln.line_no & 'hFFFF)) begin
+        ln.mismatches++;
         nbf_log::error($sformatf("end-of-line for line %0d, expected line %0d", line_no, ln.line_no
                        ));
       end
       if (delivered != ln.beats_seen) begin
+        ln.mismatches++;
         nbf_log::error($sformatf(
                        "line %0d: end-of-line reports %0d beats delivered, %0d seen",
                        ln.line_no,
@@ -95,6 +105,7 @@ class nbf_scoreboard;
                        ));
       end
       if (diff != 0) begin
+        ln.mismatches++;
         nbf_log::error($sformatf(
                        "line %0d: flags 0x%04h, expected 0x%04h (don't care 0x%04h)",
                        ln.line_no,
@@ -104,6 +115,7 @@ class nbf_scoreboard;
                        ));
       end
       if (ln.valid && !flags[FlagTruncated] && ln.beats_seen != ln.len_eff) begin
+        ln.mismatches++;
         nbf_log::error(
             $sformatf(
             "line %0d: %0d data beats, expected %0d", ln.line_no, ln.beats_seen, ln.len_eff));
@@ -124,6 +136,42 @@ class nbf_scoreboard;
                      lines[head].deadline
                      ));
     end
+  endfunction
+
+  // Counts of a fault campaign run, one line for the runner to parse
+  function void summary(int hangs);
+    int damaged = 0;
+    int flagged = 0;
+    int clean = 0;
+    int exact = 0;
+    int checked = 0;
+    int mismatches = 0;
+    int lost = 0;
+    int per_flag[13];
+    string text;
+    foreach (per_flag[f]) per_flag[f] = 0;
+    foreach (lines[j]) begin
+      nbf_line ln = lines[j];
+      bit flags_right = ln.eol_seen && ((ln.seen_flags ^ ln.exp_flags) & ~ln.dont_care) == 0;
+      mismatches += ln.mismatches;
+      if (!ln.eol_seen) lost++;
+      if (ln.check_data) checked++;
+      if (ln.exp_flags != 0) begin
+        damaged++;
+        if (flags_right && ln.seen_flags != 0) flagged++;
+      end else begin
+        clean++;
+        if (flags_right && ln.mismatches == 0 && ln.beats_seen == ln.len_eff) exact++;
+      end
+      for (int f = 0; f < 13; f++) if (ln.exp_flags[f]) per_flag[f]++;
+    end
+    $display(
+        "CAMPAIGN test=%s seed=%0d lines=%0d damaged=%0d flagged=%0d clean=%0d exact=%0d checked=%0d beats=%0d mismatches=%0d hangs=%0d late=%0d lost=%0d",
+        nbf_log::test, nbf_log::seed, lines.size(), damaged, flagged, clean, exact, checked,
+        compared, mismatches, hangs, int'(deadline_reported), lost);
+    text = $sformatf("FLAGS test=%s seed=%0d", nbf_log::test, nbf_log::seed);
+    foreach (per_flag[f]) text = {text, $sformatf(" %0d", per_flag[f])};
+    $display("%s", text);
   endfunction
 
   function void final_check();

@@ -226,6 +226,9 @@ class nbf_line;
   // Observed
   bit [63:0] seen_data[$];
   int beats_seen;
+  bit eol_seen;
+  bit [15:0] seen_flags;
+  int mismatches;
 
   function new();
     for (int k = 0; k < 64; k++) coef[k] = (k % 4 == 1) ? 4096 : 0;
