@@ -59,6 +59,11 @@ delays:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
+# Random campaign with corrupted table words, saturating bursts and early triggers
+.PHONY: faults
+faults:
+	JOBS=$(JOBS) dv/run_faults.sh $(BUILD)/top dv/tests/fault_campaign.txt
+
 # Planted test bugs of the units listed in dv/mutants/in_ci.txt
 .PHONY: mutants
 mutants:

@@ -219,8 +219,9 @@ class nbf_tests_faults extends nbf_tests_reset;
         foreach (sat_channels[i]) if (sat_channels[i] == c) taken = 1'b1;
         if (!taken) sat_channels.push_back(c);
       end
+      // About one burst per 4,000 sample periods, so that most lines stay clean
       foreach (sat_channels[i]) begin
-        for (int b = 0; b < nper / 3000 + 1; b++) begin
+        for (int b = 0; b < nper / (4000 * count) + 1; b++) begin
           int first = rng.range(0, nper - 500);
           int len = rng.chance(60) ? rng.range(1, 40) : rng.range(100, 400);
           saturating_burst(sat_channels[i], first, first + len - 1, rng.range(0, 3));
@@ -245,6 +246,7 @@ class nbf_tests_faults extends nbf_tests_reset;
       if (kind_of[i] == TriggerEmpty && !env.lines[i-1].empty)
         nbf_log::error($sformatf("fault_campaign: line %0d planned empty is not", i - 1));
     end
+    if ($test$plusargs("PLANT")) plant_mismatch();
     nbf_log::info($sformatf(
                   "fault_campaign: %0d frames, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late), %0d of %0d table words corrupted in %0d tables, bursts on %0d channels, stuck run %0d, latency %0d",
                   nframes,
@@ -262,6 +264,30 @@ class nbf_tests_faults extends nbf_tests_reset;
                   ));
     env.run();
   endtask
+
+  // Wrong expectations for one clean beat and one damaged line, which the run must report as
+  // two mismatches. The campaign runner uses this to show that the scoreboard checks.
+  function void plant_mismatch();
+    bit beat_done = 1'b0;
+    bit flag_done = 1'b0;
+    foreach (env.lines[j]) begin
+      nbf_line ln = env.lines[j];
+      if (!beat_done && ln.exp_flags == 0 && ln.check_data && ln.exp_data.size() > 0) begin
+        ln.exp_data[ln.exp_data.size()/2][0] ^= 1'b1;
+        beat_done = 1'b1;
+        nbf_log::info($sformatf("planted: beat %0d of line %0d", ln.exp_data.size() / 2, j));
+      end else if (!flag_done && ln.exp_flags != 0) begin
+        for (int f = 15; f >= 0; f--) begin
+          if (ln.exp_flags[f] && !ln.dont_care[f]) begin
+            ln.exp_flags[f] = 1'b0;
+            flag_done = 1'b1;
+            nbf_log::info($sformatf("planted: flag %0d of line %0d", f, j));
+            break;
+          end
+        end
+      end
+    end
+  endfunction
 
   // Largest tables at a trigger period of 2,600 with one early trigger
   task table_stream_2600();
