@@ -50,7 +50,8 @@ First review
      - major
      - A line status queue with a merge counter behind it. End-of-line beats
        are never dropped and go before later data.
-     - ``long_stall``
+     - ``long_stall``, ``long_stall_48k`` (48,000 periods across 24 line
+       ends of 2,000 samples)
      - passes
    * - With an F-number 1.5 dynamic aperture no channel has started for the
        first outputs, so every line would be flagged as having no channels.
@@ -86,8 +87,8 @@ First review
      - major
      - A fetch that cannot finish is cancelled at its line's trigger and the
        next bursts are issued at once behind the discarded beats.
-     - ``cancel_at_trigger``
-     - passes, but the stream of largest tables at a 2,600-period trigger period is not run yet
+     - ``cancel_at_trigger``, ``table_stream_2600``
+     - passes
    * - A tight bound needs about 1,000 boundaries per beam for the accuracy
        scenario, and widening it to fit 512 could cost accuracy.
      - major
@@ -108,8 +109,8 @@ First review
      - An event flags every line whose window contains it, the health mask is
        sampled at the swap, and the stuck run restarts on full-scale and
        over-range samples.
-     - ``adc_faults``
-     - mid-line misalignment passes, a clip longer than the stuck run is not tested at the top level
+     - ``adc_faults``, ``midline_misaligned``, ``skin_clip``
+     - passes
 
 Second review
 -------------

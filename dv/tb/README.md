@@ -97,6 +97,49 @@ where the test does not need the full array.
 | `reset_midburst` | a reset with table bursts outstanding drops them in the memory as well, no read or beat follows until the next commit, and the restarted lines are clean |
 | `reset_midstream` | a reset while the sink stalls a full output FIFO leaves no stale beat, and the restarted lines are clean |
 | `reset_first_cycle` | a write held across the release completes in the first cycle after reset, a read follows with no wait state, and a trigger and all-valid ADC words in that cycle are ignored (line numbers restart at 0) |
+| `fault_campaign` | random frames with one table word in 1,000 corrupted, saturating bursts on up to 8 channels and early triggers (see below) |
+| `table_stream_2600` | largest tables (4,866 words) at a trigger period of 2,600 with one early trigger 1,500 periods after its predecessor: only the cut line (`ABORTED`) and the early line (`TABLE_NOT_READY`) are hit, and the later tables arrive in time |
+| `midline_misaligned` | a channel off phase at `w0 + 200` of one line flags both lines whose windows hold it and is excluded from the line that swaps next only, and a valid dropped while a line computes is excluded from the next line, which stays clean |
+| `skin_clip` | 150-sample clips at +8191, -8192 and with the over-range bit, with `STUCK_RUN` at 100, give `CHANNEL_SAT` and no exclusion, and a real stuck channel is excluded with gain correction from the lines after it (checked bit-exact on the clean ones) |
+| `long_stall_48k` | a stall of 48,000 sample periods across the ends of 24 lines of 2,000 samples: eight records wait in the queue, 16 are merged with the OR of their flags, and each trigger gets one end-of-line beat |
+| `sat_bursts` | saturating bursts on four channels inside and four outside a 32-channel aperture flag only the lines whose aperture holds them, exclude nothing and leave the data bit-exact |
+
+## Fault campaign
+
+`make faults` runs `dv/run_faults.sh` on the list `dv/tests/fault_campaign.txt`
+(six reduced runs of 200 lines and one full-size run of 40 lines). Each run
+draws two to four frames with one table per line, flips one bit in about one
+table word in 1,000, puts full-scale and over-range bursts on up to 8
+channels, and places early triggers of three kinds: a trigger within 16
+periods that empties the line before, one that cuts the line before while the
+next table is still in time, and one so soon after the line before that the
+next table cannot arrive (`TABLE_NOT_READY`). Because the model does not time
+the fetch, every trigger is placed so that the outcome is certain, with a
+bound that allows for the four discarded bursts of a cancelled fetch.
+
+Lines whose only flags are `CHANNEL_SAT` or `OUTPUT_SAT` are compared beat by
+beat as well, because the samples are written unchanged. Each run prints a
+`CAMPAIGN` line with the counts and a `FLAGS` line with the damaged lines per
+flag, and the script sums them:
+
+| Count | Meaning |
+| --- | --- |
+| `lines` | triggers, each of which must give one end-of-line beat |
+| `damaged` | lines the model flags |
+| `flagged` | damaged lines whose end-of-line beat carried exactly the expected flags |
+| `clean` | lines the model leaves unflagged |
+| `exact` | clean lines with every beat, `tuser` and end-of-line word equal to the model |
+| `beats` | data beats compared |
+| `mismatches` | every data, `tuser`, count or flag difference |
+| `hangs`, `late`, `lost` | cycle watchdog trips, an end of line past its bound, lines without an end of line |
+
+The script fails on any mismatch, hang, late or lost line, when `flagged` is
+below `damaged` or `exact` below `clean`, when a count is missing or cannot be
+read, and when no line of the whole campaign reached one of `TABLE_CRC`,
+`TABLE_FORMAT`, `TABLE_NOT_READY`, `ABORTED`, `EMPTY` or `CHANNEL_SAT`. The
+run with `+PLANT` changes one expected beat and one expected flag and must
+fail with exactly two mismatches, which shows that the scoreboard compares.
+`+LINES=n` sets the number of lines of a run.
 
 ## Shared cases
 
