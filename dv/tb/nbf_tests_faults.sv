@@ -21,6 +21,7 @@ class nbf_tests_faults extends nbf_tests_reset;
       "skin_clip": skin_clip();
       "long_stall_48k": long_stall_48k();
       "sat_bursts": sat_bursts();
+      "window_edges": window_edges();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -550,6 +551,68 @@ class nbf_tests_faults extends nbf_tests_reset;
                        env.lines[k].exp_flags,
                        env.lines[k].excluded
                        ));
+    end
+    env.run();
+  endtask
+
+  // Channel events on the first and last index of a line's window and just outside it, and
+  // on either side of a swap, one case per line
+  task window_edges();
+    int len = 200;
+    int spacing = 1000;
+    int nlines = 14;
+    int w0[14];
+    int swap[14];
+    int window_end[14];
+    nbf_frame f;
+    if (!require(16, 1)) return;
+    f = new_frame(0, 1'b0, 0, 16, len);
+    for (int k = 0; k < nlines; k++) f.tables.push_back(random_table(f, 8));
+    env.model.exact_flags = 16'(1 << FlagChannelSat);
+    foreach (w0[k]) begin
+      w0[k] = 100 + k * spacing;
+      swap[k] = w0[k] + Lag - Gap;
+      window_end[k] = w0[k] + len - 1 + Lag;
+    end
+    setup(f, w0[nlines-1] + len + Lag + 1200);
+    env.stim.fill_noise(rng, 6000);
+
+    // Tables 11 and 12 fail their CRC, so their windows end at the swap
+    for (int k = 11; k <= 12; k++) begin
+      bit [31:0] last = f.base + f.stride * 32'(k) + 32'(8 * (f.tables[k].word_count() - 1));
+      env.mem.mem[last>>3] ^= 64'h1;
+    end
+
+    env.stim.set_stuck(1, w0[0] - 1, w0[0] - 1, 8191);
+    env.stim.set_stuck(2, w0[1], w0[1], -8192);
+    env.stim.set_overrange(3, window_end[2], window_end[2]);
+    env.stim.set_stuck(4, window_end[3] + 1, window_end[3] + 1, 8191);
+    env.stim.set_valid(5, window_end[4], window_end[4], ValidMissing);
+    env.stim.set_valid(6, w0[6] - 1, w0[6] - 1, ValidOffPhase);
+    env.stim.set_valid(7, swap[7] - 1, swap[7] - 1, ValidMissing);
+    env.stim.set_valid(8, swap[9], swap[9], ValidBoth);
+    env.stim.set_stuck(9, swap[11], swap[11], 8191);
+    env.stim.set_stuck(10, swap[12] + 1, swap[12] + 1, -8192);
+
+    foreach (w0[k]) void'(env.plan_trigger(w0[k], k[0]));
+    env.evaluate();
+    begin
+      bit [15:0] sat = 16'(1 << FlagChannelSat);
+      bit [15:0] fault = 16'(1 << FlagChannelFault);
+      bit [15:0] crc = 16'(1 << FlagTableCrc);
+      bit [15:0] flags[14] = '{
+          16'd0, sat, sat, 16'd0, fault, 16'd0, 16'd0, fault, 16'd0, fault, 16'd0, crc | sat, crc, 16'd0
+      };
+      bit [15:0] excluded[14] = '{0, 0, 0, 0, 0, 1 << 5, 1 << 6, 1 << 7, 0, 0, 1 << 8, 0, 0, 0};
+      foreach (flags[k]) begin
+        if (env.lines[k].exp_flags != flags[k] || env.lines[k].excluded != 64'(excluded[k]))
+          nbf_log::error($sformatf(
+                         "window_edges: line %0d planned flags 0x%04h exclusion 0x%016h",
+                         k,
+                         env.lines[k].exp_flags,
+                         env.lines[k].excluded
+                         ));
+      end
     end
     env.run();
   endtask

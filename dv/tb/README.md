@@ -103,6 +103,7 @@ where the test does not need the full array.
 | `skin_clip` | 150-sample clips at +8191, -8192 and with the over-range bit, with `STUCK_RUN` at 100, give `CHANNEL_SAT` and no exclusion, and a real stuck channel is excluded with gain correction from the lines after it (checked bit-exact on the clean ones) |
 | `long_stall_48k` | a stall of 48,000 sample periods across the ends of 24 lines of 2,000 samples: eight records wait in the queue, 16 are merged with the OR of their flags, and each trigger gets one end-of-line beat |
 | `sat_bursts` | saturating bursts on four channels inside and four outside a 32-channel aperture flag only the lines whose aperture holds them, exclude nothing and leave the data bit-exact |
+| `window_edges` | channel events on the first and last index of a window, one index outside it, at the swap of an invalid line and on either side of a swap, each flagging and excluding exactly the lines the rules give (clean lines with an exclusion checked bit-exact) |
 
 ## Fault campaign
 
