@@ -91,7 +91,8 @@ class nbf_tests_faults extends nbf_tests_reset;
 
     void'($value$plusargs("LINES=%d", nlines));
     env.summary = 1'b1;
-    env.model.exact_flags = 16'((1 << FlagChannelSat) | (1 << FlagOutputSat));
+    env.model.exact_flags = 16'((1 << FlagAborted) | (1 << FlagChannelSat)
+                                | (1 << FlagOutputSat));
     env.mem.latency = rng.range(16, 96);
     env.out_shift = rng.range(3, 5);
     env.stuck_run = rng.range(48, 256);

@@ -118,8 +118,9 @@ next table cannot arrive (`TABLE_NOT_READY`). Because the model does not time
 the fetch, every trigger is placed so that the outcome is certain, with a
 bound that allows for the four discarded bursts of a cancelled fetch.
 
-Lines whose only flags are `CHANNEL_SAT` or `OUTPUT_SAT` are compared beat by
-beat as well, because the samples are written unchanged. Each run prints a
+Valid lines whose only flags are `ABORTED`, `CHANNEL_SAT` or `OUTPUT_SAT` are
+compared beat by beat as well, because a cut line keeps its first outputs and
+saturated samples are written unchanged. Each run prints a
 `CAMPAIGN` line with the counts and a `FLAGS` line with the damaged lines per
 flag, and the script sums them:
 
