@@ -66,6 +66,7 @@ class nbf_tests_faults extends nbf_tests_reset;
   // whether its table is in time, because the block's fetch timing is not modelled.
   task fault_campaign();
     int nlines = NCH >= 64 ? 40 : 100;
+    int corrupt_rate = 1000;
     int max_beams_log2 = NBEAM >= 4 ? 2 : NBEAM >= 2 ? 1 : 0;
     int nframes;
     nbf_frame frames[$];
@@ -90,6 +91,7 @@ class nbf_tests_faults extends nbf_tests_reset;
     int sat_channels[$];
 
     void'($value$plusargs("LINES=%d", nlines));
+    void'($value$plusargs("CORRUPT_RATE=%d", corrupt_rate));
     env.summary = 1'b1;
     env.model.exact_flags = 16'((1 << FlagAborted) | (1 << FlagChannelSat)
                                 | (1 << FlagOutputSat));
@@ -114,14 +116,14 @@ class nbf_tests_faults extends nbf_tests_reset;
       lines_in.push_back(count);
     end
 
-    // Corrupted words, one in 1,000
+    // Corrupted words, one in 1,000 unless a run asks for more
     foreach (frames[k]) begin
       foreach (frames[k].tables[j]) begin
         bit [31:0] addr = frames[k].base + frames[k].stride * 32'(j);
         int words = frames[k].tables[j].word_count();
         total_words += words;
         for (int i = 0; i < words; i++) begin
-          if (rng.range(0, 999) == 0) begin
+          if (rng.range(0, corrupt_rate - 1) == 0) begin
             corrupt_addr.push_back(addr + 32'(8 * i));
             corrupt_bit.push_back(rng.range(0, 63));
             bad_at[addr] = 1'b1;

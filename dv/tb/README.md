@@ -141,7 +141,8 @@ read, and when no line of the whole campaign reached one of `TABLE_CRC`,
 `TABLE_FORMAT`, `TABLE_NOT_READY`, `ABORTED`, `EMPTY` or `CHANNEL_SAT`. The
 run with `+PLANT` changes one expected beat and one expected flag and must
 fail with exactly two mismatches, which shows that the scoreboard compares.
-`+LINES=n` sets the number of lines of a run.
+`+LINES=n` sets the number of lines of a run, and `+CORRUPT_RATE=n` corrupts
+one table word in n instead of one in 1,000.
 
 ## Shared cases
 
