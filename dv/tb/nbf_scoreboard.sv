@@ -88,7 +88,7 @@ class nbf_scoreboard;
       bit [15:0] flags = data[47:32];
       bit [15:0] diff = (flags ^ ln.exp_flags) & ~ln.dont_care;
       eol_beats++;
-      ln.eol_seen = 1'b1;
+      ln.eol_seen   = 1'b1;
       ln.seen_flags = flags;
       if (line_no != (ln.line_no & 'hFFFF)) begin
         ln.mismatches++;

@@ -93,8 +93,7 @@ class nbf_tests_faults extends nbf_tests_reset;
     void'($value$plusargs("LINES=%d", nlines));
     void'($value$plusargs("CORRUPT_RATE=%d", corrupt_rate));
     env.summary = 1'b1;
-    env.model.exact_flags = 16'((1 << FlagAborted) | (1 << FlagChannelSat)
-                                | (1 << FlagOutputSat));
+    env.model.exact_flags = 16'((1 << FlagAborted) | (1 << FlagChannelSat) | (1 << FlagOutputSat));
     env.mem.latency = rng.range(16, 96);
     env.out_shift = rng.range(3, 5);
     env.stuck_run = rng.range(48, 256);
@@ -105,10 +104,12 @@ class nbf_tests_faults extends nbf_tests_reset;
     for (int k = 0; k < nframes; k++) begin
       int width = 2 * rng.range(8, NCH / 2);
       int roll = rng.range(0, 99);
-      int length = roll < 10 ? rng.range(1, 40) : roll < 30 ? rng.range(40, 200) :
-          rng.range(200, 1500);
-      nbf_frame f = new_frame(rng.range(0, max_beams_log2), rng.range(0, 1) == 1, 0, width, length);
+      int length = rng.range(200, 1500);
       int count = k == nframes - 1 ? nlines - (nframes - 1) * (nlines / nframes) : nlines / nframes;
+      nbf_frame f;
+      if (roll < 10) length = rng.range(1, 40);
+      else if (roll < 30) length = rng.range(40, 200);
+      f = new_frame(rng.range(0, max_beams_log2), rng.range(0, 1) == 1, 0, width, length);
       f.first = rng.range(0, NCH - width);
       for (int j = 0; j < count; j++) f.tables.push_back(campaign_table(f));
       env.place_frame(f);
@@ -161,23 +162,23 @@ class nbf_tests_faults extends nbf_tests_reset;
           int early = max2(in_time, commit_at[k] + 20);
           if (roll < 25 && early < w + prev_len + Gap) begin
             kind = TriggerAbort;
-            at = early;
+            at   = early;
           end
         end else if (w0_of.size() > 0) begin
           if (roll < 8) begin
             int d = rng.range(1, Gap);
             if (w + d >= ready_from(max2(prev_bound, w + d), words)) begin
               kind = TriggerEmpty;
-              at = w + d;
+              at   = w + d;
               if (d == 1) phase = phase_of[$];
             end
           end else if (roll < 14 && prev_in_time && good && words + env.mem.latency >= 110) begin
             kind = TriggerUnready;
-            at = w + rng.range(Gap + 1, (words + env.mem.latency - 40) / 2);
+            at   = w + rng.range(Gap + 1, (words + env.mem.latency - 40) / 2);
           end else if (roll < 24) begin
             if (in_time < w + prev_len + Gap) begin
               kind = TriggerAbort;
-              at = rng.range(max2(in_time, w + Gap + 1), w + prev_len + Gap - 1);
+              at   = rng.range(max2(in_time, w + Gap + 1), w + prev_len + Gap - 1);
             end
           end
         end
@@ -330,11 +331,9 @@ class nbf_tests_faults extends nbf_tests_reset;
     end
     env.run(1'b0);
     for (int k = hit + 1; k < nlines; k++) begin
-      nbf_line ln = env.lines[k];
+      longint cycles = env.mem.fetch_cycles(env.lines[k].table_addr, 4866);
       nbf_log::info($sformatf(
-                    "table_stream_2600: line %0d table fetched in %0d sample periods",
-                    k,
-                    env.mem.fetch_cycles(ln.table_addr, 4866) / 2
+                    "table_stream_2600: line %0d table fetched in %0d sample periods", k, cycles / 2
                     ));
     end
     env.finish();
@@ -418,9 +417,7 @@ class nbf_tests_faults extends nbf_tests_reset;
     begin
       bit [15:0] fault = 16'(1 << FlagChannelFault);
       bit [15:0] flags[7] = '{16'(1 << FlagChannelSat), fault, 16'd0, fault, fault, 16'd0, 16'd0};
-      bit [63:0] excluded[7] = '{
-          64'd0, 64'd0, 64'd1 << 11, 64'd0, 64'd1 << 13, 64'd1 << 13, 64'd0
-      };
+      bit [63:0] excluded[7] = '{64'd0, 64'd0, 64'd1 << 11, 64'd0, 64'd1 << 13, 64'd1 << 13, 64'd0};
       foreach (flags[k]) begin
         if (env.lines[k].exp_flags != flags[k] || env.lines[k].excluded != excluded[k])
           nbf_log::error($sformatf(
@@ -462,7 +459,7 @@ class nbf_tests_faults extends nbf_tests_reset;
     if (env.lines[stalled-1].w0 + len - 1 + Lag >= env.sink.stall_last)
       nbf_log::error("long_stall_48k: line 23 ends after the stall");
     for (int k = 0; k < 2; k++)
-    void'(env.plan_trigger(env.sink.stall_last + 200 - Lag + k * spacing, k[0]));
+      void'(env.plan_trigger(env.sink.stall_last + 200 - Lag + k * spacing, k[0]));
 
     // Saturation in the windows of lines 2 and 3, and of lines 14 and 15
     env.stim.set_saturating(7, env.lines[3].w0 + 100, env.lines[3].w0 + 119);
@@ -486,10 +483,9 @@ class nbf_tests_faults extends nbf_tests_reset;
     if (!env.model_only) begin
       int first_beats = env.lines[0].beats_seen;
       if (first_beats < 500 || first_beats > 500 + 40)
-        nbf_log::error($sformatf(
-                       "long_stall_48k: line 0 delivered %0d beats, expected 500 and the FIFO",
-                       first_beats
-                       ));
+        nbf_log::error(
+            $sformatf(
+            "long_stall_48k: line 0 delivered %0d beats, expected 500 and the FIFO", first_beats));
       for (int k = 1; k < stalled; k++)
       if (env.lines[k].beats_seen != 0)
         nbf_log::error($sformatf(
@@ -498,11 +494,10 @@ class nbf_tests_faults extends nbf_tests_reset;
                        env.lines[k].beats_seen
                        ));
       if (env.sb.eol_beats != stalled + 2)
-        nbf_log::error($sformatf(
-                       "long_stall_48k: %0d end-of-line beats for %0d triggers",
-                       env.sb.eol_beats,
-                       stalled + 2
-                       ));
+        nbf_log::error(
+            $sformatf(
+            "long_stall_48k: %0d end-of-line beats for %0d triggers", env.sb.eol_beats, stalled + 2
+            ));
     end
     env.finish();
   endtask
@@ -537,7 +532,8 @@ class nbf_tests_faults extends nbf_tests_reset;
     foreach (outside[i]) saturating_burst(outside[i], w0[2] + 100 * i, w0[2] + 100 * i + 150, i);
 
     // Line 3: one full-scale sample on each of the four channels inside
-    foreach (in_aperture[i]) env.stim.set_sample(w0[3] + 600 + 7 * i, in_aperture[i], i[0] ? -8192 : 8191);
+    foreach (in_aperture[i])
+      env.stim.set_sample(w0[3] + 600 + 7 * i, in_aperture[i], i[0] ? -8192 : 8191);
 
     // Line 4: every channel at once, inside and out
     foreach (in_aperture[i]) saturating_burst(in_aperture[i], w0[4] + 300, w0[4] + 400, i);
@@ -604,7 +600,20 @@ class nbf_tests_faults extends nbf_tests_reset;
       bit [15:0] fault = 16'(1 << FlagChannelFault);
       bit [15:0] crc = 16'(1 << FlagTableCrc);
       bit [15:0] flags[14] = '{
-          16'd0, sat, sat, 16'd0, fault, 16'd0, 16'd0, fault, 16'd0, fault, 16'd0, crc | sat, crc, 16'd0
+          16'd0,
+          sat,
+          sat,
+          16'd0,
+          fault,
+          16'd0,
+          16'd0,
+          fault,
+          16'd0,
+          fault,
+          16'd0,
+          crc | sat,
+          crc,
+          16'd0
       };
       bit [15:0] excluded[14] = '{0, 0, 0, 0, 0, 1 << 5, 1 << 6, 1 << 7, 0, 0, 1 << 8, 0, 0, 0};
       foreach (flags[k]) begin
