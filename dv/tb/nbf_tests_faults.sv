@@ -22,6 +22,7 @@ class nbf_tests_faults extends nbf_tests_reset;
       "long_stall_48k": long_stall_48k();
       "sat_bursts": sat_bursts();
       "window_edges": window_edges();
+      "stall_merge_mix": stall_merge_mix();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -627,6 +628,59 @@ class nbf_tests_faults extends nbf_tests_reset;
       end
     end
     env.run();
+  endtask
+
+  // A stall across 15 line ends whose merged records mix a truncated line, a table that fails
+  // its CRC and an empty line, so every merged end of line carries the OR of all three
+  task stall_merge_mix();
+    int len = 20;
+    int spacing = 160;
+    int stalled = 15;
+    int first_merged = 9;
+    int bad_line = 10;
+    int empty_line = 12;
+    int w0 = 40;
+    bit [15:0] merged = '0;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, len);
+    for (int k = 0; k < stalled + 1; k++) f.tables.push_back(random_table(f, 2));
+    env.mem.latency = 16;
+    env.model.exact_flags = 16'(1 << FlagTruncated);
+    setup(f, stalled * spacing + 2400);
+    env.stim.fill_noise(rng, 6000);
+    begin
+      bit [31:0] last = f.base + f.stride * 32'(bad_line)
+          + 32'(8 * (f.tables[bad_line].word_count() - 1));
+      env.mem.mem[last>>3] ^= 64'h8000_0000;
+    end
+
+    for (int k = 0; k < stalled; k++) begin
+      void'(env.plan_trigger(w0, k == empty_line + 1 ? 1'b1 : 1'b0));
+      w0 += k == empty_line ? 1 : spacing;
+    end
+    env.sink.stall_first = env.lines[0].w0 + Lag - 20;
+    env.sink.stall_last  = env.lines[stalled-1].w0 + Lag + len + 200;
+    void'(env.plan_trigger(env.sink.stall_last + 300 - Lag));
+    env.evaluate();
+
+    // Line 0 fits in the output FIFO, lines 1 to 8 wait in the queue and the rest are merged
+    for (int k = 1; k < stalled; k++)
+      if (env.lines[k].valid) env.lines[k].exp_flags[FlagTruncated] = 1'b1;
+    for (int k = first_merged; k < stalled; k++) merged |= env.lines[k].exp_flags;
+    for (int k = first_merged; k < stalled; k++) env.lines[k].exp_flags = merged;
+    for (int k = first_merged; k < stalled; k++) env.lines[k].dont_care = '0;
+    if (merged != 16'((1 << FlagTruncated) | (1 << FlagTableCrc) | (1 << FlagAborted) | (1 << FlagEmpty))
+        || env.lines[0].exp_flags != 0 || env.lines[stalled].exp_flags != 0
+        || env.lines[1].exp_flags != 16'(1 << FlagTruncated))
+      nbf_log::error($sformatf("stall_merge_mix: planned flags, merged 0x%04h", merged));
+    env.run(1'b0);
+    if (!env.model_only && env.sb.eol_beats != stalled + 1)
+      nbf_log::error(
+          $sformatf(
+          "stall_merge_mix: %0d end-of-line beats for %0d triggers", env.sb.eol_beats, stalled + 1
+          ));
+    env.finish();
   endtask
 
 endclass

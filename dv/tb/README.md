@@ -104,6 +104,7 @@ where the test does not need the full array.
 | `long_stall_48k` | a stall of 48,000 sample periods across the ends of 24 lines of 2,000 samples: eight records wait in the queue, 16 are merged with the OR of their flags, and each trigger gets one end-of-line beat |
 | `sat_bursts` | saturating bursts on four channels inside and four outside a 32-channel aperture flag only the lines whose aperture holds them, exclude nothing and leave the data bit-exact |
 | `window_edges` | channel events on the first and last index of a window, one index outside it, at the swap of an invalid line and on either side of a swap, each flagging and excluding exactly the lines the rules give (clean lines with an exclusion checked bit-exact) |
+| `stall_merge_mix` | a stall across 15 line ends whose merged records hold truncated lines, a table that fails its CRC and an empty line, so each merged end-of-line beat carries the OR of all their flags and reports 0 beats |
 
 ## Fault campaign
 
