@@ -8,8 +8,10 @@
 module nbf_table_fetch
   import nbf_pkg::*;
 #(
-    parameter int unsigned NCH   = 64,
-    parameter int unsigned NBEAM = 4
+    parameter int unsigned NCH         = 64,
+    parameter int unsigned NBEAM       = 4,
+    parameter int unsigned BURST_BEATS = BurstBeats,
+    parameter int unsigned OUTSTANDING = MaxOutstanding
 ) (
     input logic clk_i,
     // Lint counts disable iff in the assertion macros as a synchronous use
@@ -84,35 +86,56 @@ module nbf_table_fetch
   logic [  LineW-1:0] tag_q;
   logic [SegCntW-1:0] good_segs_q;
 
-  // Reader
-  logic               reader_stop;
-  logic               draining;
-  logic               beat;
-  logic [ WordsW-1:0] beat_index;
-  logic [ WordsW-1:0] words;
+  // Smallest table of the line's settings, a table with no segments
+  logic              start_single_half;
+  logic [       1:0] start_stored_log2;
+  logic [       6:0] start_stored_width;
+  logic [WordsW-1:0] start_min_words;
 
-  nbf_tf_reader u_reader (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .start_addr_i   (start_addr_i),
-      .stop_i         (reader_stop),
-      .draining_o     (draining),
-      .beat_o         (beat),
-      .beat_index_o   (beat_index),
-      .words_o        (words),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rready_o (m_axi_rready_o),
-      .rdata_words_i  (m_axi_rdata_i[WordsLsb+:WordsW])
+  assign start_single_half = start_cfg_i.half && start_cfg_i.beams_log2 == 2'd0;
+  assign start_stored_log2 = (start_cfg_i.half && start_cfg_i.beams_log2 != 2'd0) ?
+                             start_cfg_i.beams_log2 - 2'd1 : start_cfg_i.beams_log2;
+  assign start_stored_width = start_single_half ? start_cfg_i.width - (start_cfg_i.width >> 1) :
+                                                  start_cfg_i.width;
+  assign start_min_words = (WordsW'(start_stored_width) << start_stored_log2) + WordsW'(2);
+
+  // Reader
+  logic              reader_stop;
+  logic              reader_idle;
+  logic              header_ok;
+  logic              draining;
+  logic              beat;
+  logic [WordsW-1:0] beat_index;
+  logic [WordsW-1:0] words;
+
+  nbf_tf_reader #(
+      .BURST_BEATS(BURST_BEATS),
+      .OUTSTANDING(OUTSTANDING)
+  ) u_reader (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .start_addr_i     (start_addr_i),
+      .start_min_words_i(start_min_words),
+      .header_ok_i      (header_ok),
+      .stop_i           (reader_stop),
+      .idle_o           (reader_idle),
+      .draining_o       (draining),
+      .beat_o           (beat),
+      .beat_index_o     (beat_index),
+      .words_o          (words),
+      .m_axi_araddr_o   (m_axi_araddr_o),
+      .m_axi_arlen_o    (m_axi_arlen_o),
+      .m_axi_arsize_o   (m_axi_arsize_o),
+      .m_axi_arburst_o  (m_axi_arburst_o),
+      .m_axi_arid_o     (m_axi_arid_o),
+      .m_axi_arvalid_o  (m_axi_arvalid_o),
+      .m_axi_arready_i  (m_axi_arready_i),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rready_o   (m_axi_rready_o),
+      .rdata_words_i    (m_axi_rdata_i[WordsLsb+:WordsW])
   );
 
   // Parser
@@ -222,6 +245,7 @@ module nbf_table_fetch
   // word passes, so good waits for the buffer writes to finish.
   assign finish = live && crc_ok_q && !writes_pending;
 
+  assign header_ok = live && word_valid && word_header && !word_bad;
   assign kill = start_i || cancel_i || reject;
   assign reader_stop = cancel_i || reject || finish;
 
@@ -248,7 +272,7 @@ module nbf_table_fetch
       if (crc_pass) begin
         crc_ok_q <= 1'b1;
       end
-      if (live && word_valid && word_header && !word_bad) begin
+      if (header_ok) begin
         hdr_seen_q <= 1'b1;
       end
     end
@@ -329,6 +353,9 @@ module nbf_table_fetch
   `NBF_ASSERT(GoodHasHeader, finish |-> hdr_seen_q)
   `NBF_ASSERT(BusyOrGood, !(busy_q && good_q))
   `NBF_ASSERT(NoLaneWriteAtClear, lp_clear_o |-> !lp_wr_o)
+  `NBF_ASSERT(LaneWriteAfterHeader, lp_wr_o |-> busy_q && hdr_seen_q)
+  `NBF_ASSERT(ResultTagOfFetch, result_valid_o |-> result_o.tag == tag_q)
+  `NBF_ASSERT(GoodLeavesNoBeats, finish |-> reader_idle)
   `NBF_ASSERT_KNOWN(StateKnown, {busy_q, good_q, draining})
 
 endmodule

@@ -1,13 +1,17 @@
 // AXI4 burst reader of the table fetch
 //
 // We issue INCR bursts of 64-bit beats that end on 512-byte boundaries, with
-// at most four bursts in flight. Until the header beat has arrived the table is
-// taken to be MaxWords long, and afterwards nothing past WORDS is requested.
-// When a fetch stops, its beats still in flight are counted as discards. A new
-// fetch does not wait for them and takes its own beats right behind them.
+// at most four bursts in flight. Until the parser has accepted the header we
+// request only the smallest table the line's settings allow, and afterwards
+// nothing past WORDS, so a good table leaves no beat behind. When a fetch stops
+// early, its beats still in flight are counted as discards, and a new fetch
+// takes its own beats right behind them.
 module nbf_tf_reader
   import nbf_pkg::*;
-(
+#(
+    parameter int unsigned BURST_BEATS = BurstBeats,
+    parameter int unsigned OUTSTANDING = MaxOutstanding
+) (
     input logic clk_i,
     // Lint counts disable iff in the assertion macros as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
@@ -17,7 +21,10 @@ module nbf_tf_reader
     // Control
     input  logic                start_i,
     input  logic [AxiAddrW-1:0] start_addr_i,
+    input  logic [  WordsW-1:0] start_min_words_i,
+    input  logic                header_ok_i,
     input  logic                stop_i,
+    output logic                idle_o,
     output logic                draining_o,
 
     // Beats of the running fetch
@@ -45,18 +52,18 @@ module nbf_tf_reader
   `include "nbf_assert.svh"
 
   localparam int unsigned BeatBytesLog2 = 3;
-  localparam int unsigned BurstLog2 = $clog2(BurstBeats);
-  localparam int unsigned BeatCountW = $clog2(MaxOutstanding * BurstBeats + 1);
-  localparam int unsigned BurstCountW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned BurstLog2 = $clog2(BURST_BEATS);
+  localparam int unsigned BeatCountW = $clog2(OUTSTANDING * BURST_BEATS + 1);
+  localparam int unsigned BurstCountW = $clog2(OUTSTANDING + 1);
   localparam int unsigned BurstLenW = BurstLog2 + 1;
   localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [WordsW-1:0] WordsUnknown = WordsW'(MaxWords);
 
   logic                   live_q;
   logic [   AxiAddrW-1:0] next_addr_q;
   logic [     WordsW-1:0] issued_q;
   logic [     WordsW-1:0] received_q;
   logic [     WordsW-1:0] words_q;
+  logic [     WordsW-1:0] min_words_q;
   logic                   words_known_q;
   logic [ BeatCountW-1:0] own_beats_q;
   logic [ BeatCountW-1:0] discard_beats_q;
@@ -84,13 +91,13 @@ module nbf_tf_reader
   assign burst_done = beat_fire & m_axi_rlast_i;
 
   // Next burst
-  assign limit = words_known_q ? words_q : WordsUnknown;
+  assign limit = words_known_q ? words_q : min_words_q;
   assign words_left = limit - issued_q;
-  assign to_boundary = BurstLenW'(BurstBeats) - BurstLenW'(next_addr_q[BeatBytesLog2+:BurstLog2]);
+  assign to_boundary = BurstLenW'(BURST_BEATS) - BurstLenW'(next_addr_q[BeatBytesLog2+:BurstLog2]);
   assign burst_beats = (words_left < WordsW'(to_boundary)) ? BurstLenW'(words_left) : to_boundary;
 
   assign issue = live_q && !stop_i && !start_i && (!arvalid_q || m_axi_arready_i) &&
-                 (bursts_q < BurstCountW'(MaxOutstanding)) && (issued_q < limit);
+                 (bursts_q < BurstCountW'(OUTSTANDING)) && (issued_q < limit);
 
   // Outstanding beats
   always_comb begin
@@ -131,12 +138,14 @@ module nbf_tf_reader
       issued_q <= '0;
       received_q <= '0;
       words_q <= '0;
+      min_words_q <= '0;
       words_known_q <= 1'b0;
     end else if (start_i) begin
       live_q <= 1'b1;
       next_addr_q <= start_addr_i;
       issued_q <= '0;
       received_q <= '0;
+      min_words_q <= start_min_words_i;
       words_known_q <= 1'b0;
     end else begin
       if (stop_i) begin
@@ -151,6 +160,8 @@ module nbf_tf_reader
       end
       if (own_beat && received_q == '0) begin
         words_q <= rdata_words_i;
+      end
+      if (header_ok_i) begin
         words_known_q <= 1'b1;
       end
     end
@@ -184,11 +195,12 @@ module nbf_tf_reader
   assign beat_o = own_beat;
   assign beat_index_o = received_q;
   assign words_o = words_q;
+  assign idle_o = bursts_q == '0;
   assign draining_o = discard_beats_q != '0;
 
   // AXI rules we drive
   `NBF_ASSERT(ArHeld, arvalid_q && !m_axi_arready_i |=> arvalid_q && $stable({araddr_q, arlen_q}))
-  `NBF_ASSERT(ArLenMax, arvalid_q |-> arlen_q < 8'(BurstBeats))
+  `NBF_ASSERT(ArLenMax, arvalid_q |-> arlen_q < 8'(BURST_BEATS))
   `NBF_ASSERT(ArNo4k, arvalid_q |-> 32'(araddr_q[11:0]) + ((32'(arlen_q) + 1) << 3) <= 32'd4096)
   `NBF_ASSERT(ArAligned, arvalid_q |-> araddr_q[BeatBytesLog2-1:0] == '0)
   `NBF_ASSERT(StartAligned, start_i |-> start_addr_i[BeatBytesLog2-1:0] == '0)
@@ -196,9 +208,13 @@ module nbf_tf_reader
   // Outstanding counters
   `NBF_ASSERT(NoBeatUnderflow, beat_fire |-> (own_beats_q != '0 || discard_beats_q != '0))
   `NBF_ASSERT(NoBeatOverflow,
-              32'(own_beats_q) + 32'(discard_beats_q) <= MaxOutstanding * BurstBeats)
+              32'(own_beats_q) + 32'(discard_beats_q) <= OUTSTANDING * BURST_BEATS)
   `NBF_ASSERT(NoBurstUnderflow, burst_done |-> bursts_q != '0)
-  `NBF_ASSERT(NoBurstOverflow, bursts_q <= BurstCountW'(MaxOutstanding))
+  `NBF_ASSERT(NoBurstOverflow, bursts_q <= BurstCountW'(OUTSTANDING))
+  `NBF_ASSERT(BeatsMatchBursts, (bursts_q == '0) == (own_beats_q == '0 && discard_beats_q == '0))
+  `NBF_ASSERT(BeatsWithinBursts,
+              32'(own_beats_q) + 32'(discard_beats_q) >= 32'(bursts_q) &&
+              32'(own_beats_q) + 32'(discard_beats_q) <= 32'(bursts_q) * BURST_BEATS)
   `NBF_ASSERT(ReadIdZero, m_axi_rvalid_i |-> m_axi_rid_i == 1'b0)
 
 endmodule
