@@ -192,3 +192,61 @@ trigger makes empty is removed from the tail and counted in the
 entry is before it. Non-empty lines in flight are at most ``2 + (LAG + 10 -
 GAP) / (GAP + 1)``, which is 31, so the queue never overflows. Entries leave
 from the head, one per sample period, once they are done.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Each wrapper
+drives its unit from free inputs and an abstract AXI4 read slave. The slave
+keeps the accepted bursts in order and delivers a beat of the oldest one
+whenever its free ``rvalid`` input is high, so latency and gaps are arbitrary,
+with free data and free responses. Line control is replaced by free start,
+cancel and activate inputs that keep only its own rules: an activate comes
+only for a good table and never with a cancel or a start. The slave marks
+each burst with the fetch that requested it, and the properties compare the
+unit against those marks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 40 22
+
+   * - Proof
+     - Unit and size
+     - Shows
+     - Kind
+   * - ``fetch_reader``
+     - ``nbf_tf_reader``, bursts of 4 beats, 4 outstanding
+     - A beat goes to the running fetch exactly when that fetch requested its
+       burst, and its index counts the fetch's own beats. Beats of a stopped
+       fetch are counted as discards until the last one arrives, and the
+       reader is idle exactly when no burst is in flight. At most four bursts
+       are in flight. Nothing past ``2 + Bs * As`` words is requested before
+       the header is accepted, nor past ``WORDS`` after it.
+     - unbounded, k-induction of length 2
+   * - ``fetch_tags``
+     - ``nbf_table_fetch``, one beam, bursts of 2 beats, 2 outstanding, CRC
+       and segment buffers cut out with free outputs
+     - A result carries the tag of the latest started fetch and comes once
+       per fetch. A good result follows no cancel and no error response
+       inside the table, and leaves no burst in flight. The good mark belongs
+       to the latest fetch and drops at a cancel. Lane parameter writes come
+       only from beats of the latest fetch before it was cancelled or
+       answered, never in the clear cycle.
+     - bounded, depth 16 (see below)
+
+The depth of ``fetch_tags`` is chosen so that it holds the longest case it
+is meant for. A fetch is cancelled with both bursts in flight, the next one
+starts, the old beats drain and the new fetch's table arrives whole and is
+found good. A cover run of the wrapper reaches that good result at cycle 13,
+and the shortest good table alone takes about 11 cycles. With four
+outstanding bursts the same case needs about 20 cycles, which took too long
+to prove, so the limit of four and the discard accounting behind it are left
+to ``fetch_reader``, which has no bound.
+
+Cutting out the CRC and the buffers can only add behaviour (any CRC verdict,
+any busy time), so a property that holds with them cut holds for the real
+units. In simulation the corresponding rules run as concurrent assertions
+on the units' own state: ``BeatsMatchBursts``, ``BeatsWithinBursts``,
+``NoBeatOverflow`` and ``NoBurstOverflow`` in ``nbf_tf_reader``, and
+``ResultTagOfFetch``, ``LaneWriteAfterHeader``, ``GoodLeavesNoBeats`` and
+``BusyOrGood`` in ``nbf_table_fetch``.
