@@ -165,3 +165,26 @@ Second review
        eight sample periods.
      - ``lock_majority``
      - passes
+
+Later findings
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 18 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - Short lines with tiny tables, then a line with the largest table. The
+       tiny table's fetch issued four 64-beat bursts before its header
+       arrived, and the largest table's fetch waited behind the discarded
+       beats and took 5,045 cycles in a unit run.
+     - major
+     - Until the header has passed its checks, the fetch requests only the
+       smallest table of the line's settings, and after it only up to
+       ``WORDS``, so a good table leaves no beat in flight.
+     - ``fetch_after_small``, proofs ``fetch_reader`` and ``fetch_tags``
+     - passes

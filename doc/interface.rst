@@ -288,11 +288,19 @@ One table is pending at a time. It belongs to the oldest line that has not
 swapped and has not had its table given up. Its fetch starts when the previous
 pending table is activated at its swap, rejected, cancelled or discarded, or
 when its line is retired. The fetch reads the table with AXI4 INCR bursts of
-64-bit beats. The first burst ends at the next 512-byte boundary, every other
-burst is 64 beats or the remainder, and up to four bursts are outstanding.
-Until the header word has arrived the word count is taken to be 64 per burst.
-Beats that arrive past the table's last word are discarded with their
-response codes.
+64-bit beats, with up to four bursts outstanding. A burst ends at the next
+512-byte boundary or at the last word requested so far, so it is at most 64
+beats. Until the header word has passed its checks, the fetch requests only
+the words of the smallest table that the line's settings allow, ``2 + Bs *
+As`` (a table without segments, see the table format below). After that it
+requests the rest up to ``WORDS``. A good table therefore leaves no beat in
+flight, and the next fetch never waits behind it. A table larger than ``2 +
+Bs * As`` words takes at least two read latencies.
+
+At a read latency of 64 cycles, with one beat per cycle from the slave, a
+table of up to 4866 words arrives within 2,500 sample periods of the start of
+its fetch. This holds after any good table. After a cancelled or rejected
+fetch, up to four bursts of its discarded beats come first.
 
 Lane parameters are written into the next-line set as they arrive, and the
 table is good when the CRC matches and every check passed. A line is valid
