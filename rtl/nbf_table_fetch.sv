@@ -87,10 +87,10 @@ module nbf_table_fetch
   logic [SegCntW-1:0] good_segs_q;
 
   // Smallest table of the line's settings, a table with no segments
-  logic              start_single_half;
-  logic [       1:0] start_stored_log2;
-  logic [       6:0] start_stored_width;
-  logic [WordsW-1:0] start_min_words;
+  logic               start_single_half;
+  logic [        1:0] start_stored_log2;
+  logic [        6:0] start_stored_width;
+  logic [ WordsW-1:0] start_min_words;
 
   assign start_single_half = start_cfg_i.half && start_cfg_i.beams_log2 == 2'd0;
   assign start_stored_log2 = (start_cfg_i.half && start_cfg_i.beams_log2 != 2'd0) ?

@@ -207,14 +207,13 @@ module nbf_tf_reader
 
   // Outstanding counters
   `NBF_ASSERT(NoBeatUnderflow, beat_fire |-> (own_beats_q != '0 || discard_beats_q != '0))
-  `NBF_ASSERT(NoBeatOverflow,
-              32'(own_beats_q) + 32'(discard_beats_q) <= OUTSTANDING * BURST_BEATS)
+  `NBF_ASSERT(NoBeatOverflow, 32'(own_beats_q) + 32'(discard_beats_q) <= OUTSTANDING * BURST_BEATS)
   `NBF_ASSERT(NoBurstUnderflow, burst_done |-> bursts_q != '0)
   `NBF_ASSERT(NoBurstOverflow, bursts_q <= BurstCountW'(OUTSTANDING))
   `NBF_ASSERT(BeatsMatchBursts, (bursts_q == '0) == (own_beats_q == '0 && discard_beats_q == '0))
-  `NBF_ASSERT(BeatsWithinBursts,
-              32'(own_beats_q) + 32'(discard_beats_q) >= 32'(bursts_q) &&
-              32'(own_beats_q) + 32'(discard_beats_q) <= 32'(bursts_q) * BURST_BEATS)
+  `NBF_ASSERT(
+      BeatsWithinBursts,
+      32'(own_beats_q) + 32'(discard_beats_q) >= 32'(bursts_q) && 32'(own_beats_q) + 32'(discard_beats_q) <= 32'(bursts_q) * BURST_BEATS)
   `NBF_ASSERT(ReadIdZero, m_axi_rvalid_i |-> m_axi_rid_i == 1'b0)
 
 endmodule

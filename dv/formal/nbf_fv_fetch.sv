@@ -7,19 +7,19 @@ module nbf_fv_fetch
     parameter int unsigned BURST_BEATS = 2,
     parameter int unsigned OUTSTANDING = 2
 ) (
-    input logic                       clk_i,
-    input logic                       start_i,
-    input logic        [AxiAddrW-1:0] start_addr_i,
-    input line_cfg_t                  start_cfg_i,
-    input logic        [   LineW-1:0] start_tag_i,
-    input logic                       cancel_i,
-    input logic                       activate_i,
-    input logic                       arready_i,
-    input logic                       rvalid_i,
-    input logic        [AxiDataW-1:0] rdata_i,
-    input logic        [         1:0] rresp_i,
-    input logic        [   NBEAM-1:0] seg_rd_i,
-    input logic [NBEAM*SegIdxW-1:0] seg_idx_i
+    input logic                          clk_i,
+    input logic                          start_i,
+    input logic      [     AxiAddrW-1:0] start_addr_i,
+    input line_cfg_t                     start_cfg_i,
+    input logic      [        LineW-1:0] start_tag_i,
+    input logic                          cancel_i,
+    input logic                          activate_i,
+    input logic                          arready_i,
+    input logic                          rvalid_i,
+    input logic      [     AxiDataW-1:0] rdata_i,
+    input logic      [              1:0] rresp_i,
+    input logic      [        NBEAM-1:0] seg_rd_i,
+    input logic      [NBEAM*SegIdxW-1:0] seg_idx_i
 );
 
   localparam int unsigned Slots = OUTSTANDING + 1;
@@ -116,8 +116,8 @@ module nbf_fv_fetch
   logic             ar_current;
   logic             ar_fire;
   logic             r_fire;
-  logic [ LenW-1:0] slot_left   [Slots];
-  logic             slot_current[Slots];
+  logic [ LenW-1:0] slot_left    [Slots];
+  logic             slot_current [Slots];
   logic [SlotW-1:0] count_q;
 
   assign ar_new = arvalid && !ar_held_q;

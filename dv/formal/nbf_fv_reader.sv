@@ -74,13 +74,13 @@ module nbf_fv_reader
   );
 
   // Fetch events as the slave sees them
-  logic                event_now;
-  logic                live_q;
-  logic [  WordsW-1:0] min_words_q;
-  logic                header_ok_q;
-  logic [  WordsW-1:0] header_words_q;
-  logic [  WordsW-1:0] issued_q;
-  logic [  WordsW-1:0] own_count_q;
+  logic              event_now;
+  logic              live_q;
+  logic [WordsW-1:0] min_words_q;
+  logic              header_ok_q;
+  logic [WordsW-1:0] header_words_q;
+  logic [WordsW-1:0] issued_q;
+  logic [WordsW-1:0] own_count_q;
 
   assign event_now = start_i || stop_i;
 
@@ -106,13 +106,13 @@ module nbf_fv_reader
   end
 
   // Accepted bursts in order, each marked with whether it belongs to the running fetch
-  logic [    LenW-1:0] slot_len    [Slots];
-  logic [    LenW-1:0] slot_left   [Slots];
-  logic                slot_current[Slots];
-  logic [   SlotW-1:0] count_q;
-  logic                r_fire;
-  logic                head_current;
-  logic                head_last;
+  logic [ LenW-1:0] slot_len     [Slots];
+  logic [ LenW-1:0] slot_left    [Slots];
+  logic             slot_current [Slots];
+  logic [SlotW-1:0] count_q;
+  logic             r_fire;
+  logic             head_current;
+  logic             head_last;
 
   assign r_fire = rvalid_i && rst_n && rready;
   assign head_current = slot_current[0];
@@ -160,7 +160,7 @@ module nbf_fv_reader
 
   always_comb begin
     beats_current = '0;
-    beats_stale = '0;
+    beats_stale   = '0;
     if (arvalid) begin
       if (ar_current) beats_current = SumW'(arlen) + 1'b1;
       else beats_stale = SumW'(arlen) + 1'b1;
@@ -213,7 +213,7 @@ module nbf_fv_reader
   logic [WordsW-1:0] allowed;
   logic [WordsW-1:0] issued;
 
-  assign issued = issued_q + ((ar_new && live_q) ? WordsW'(arlen) + 1'b1 : '0);
+  assign issued  = issued_q + ((ar_new && live_q) ? WordsW'(arlen) + 1'b1 : '0);
 
   assign allowed = (header_ok_q && header_words_q > min_words_q) ? header_words_q : min_words_q;
 

@@ -42,10 +42,9 @@ class nbf_tests_fetch extends nbf_tests_line;
     words = large_frame.tables[0].word_count();
     if (words != 4866) nbf_log::error($sformatf("fetch_after_small: table has %0d words", words));
     if (short_frame.tables[0].word_count() != 10)
-      nbf_log::error($sformatf(
-                     "fetch_after_small: tiny table has %0d words",
-                     short_frame.tables[0].word_count()
-                     ));
+      nbf_log::error(
+          $sformatf(
+          "fetch_after_small: tiny table has %0d words", short_frame.tables[0].word_count()));
 
     env.mem.latency = 64;
     setup(short_frame, 4 * Lag + large_period + 1600);
@@ -68,8 +67,8 @@ class nbf_tests_fetch extends nbf_tests_line;
 
     // Measured from the start of line 1's swap period, when the fetch may begin
     swap_cycle = env.adc.base + 2 * longint'(w0[1] + Lag - Gap);
-    last_addr = large_frame.base + 32'(8 * (words - 1));
-    first_ar = env.mem.ar_at.exists(large_frame.base) ? env.mem.ar_at[large_frame.base] : -1;
+    last_addr  = large_frame.base + 32'(8 * (words - 1));
+    first_ar   = env.mem.ar_at.exists(large_frame.base) ? env.mem.ar_at[large_frame.base] : -1;
     last_cycle = env.mem.delivered_at.exists(last_addr) ? env.mem.delivered_at[last_addr] : -1;
     if (first_ar < 0 || last_cycle < 0) begin
       nbf_log::error("fetch_after_small: largest table never read");
