@@ -71,7 +71,7 @@ class nbf_tests_fetch extends nbf_tests_line;
     first_ar   = env.mem.ar_at.exists(large_frame.base) ? env.mem.ar_at[large_frame.base] : -1;
     last_cycle = env.mem.delivered_at.exists(last_addr) ? env.mem.delivered_at[last_addr] : -1;
     if (first_ar < 0 || last_cycle < 0) begin
-      nbf_log::error("fetch_after_small: largest table never read");
+      nbf_log::error("fetch_after_small: the largest table never arrived whole");
     end else begin
       nbf_log::info($sformatf(
                     "fetch_after_small: largest table fetched in %0d sample periods from the swap, first burst %0d cycles after it",
