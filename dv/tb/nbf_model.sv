@@ -300,13 +300,15 @@ class nbf_model;
       return;
     end
 
-    if (ln.aborted) flags[FlagAborted] = 1'b1;
     if (d.flags != 0) begin
       flags |= d.flags;
       ln.dont_care[FlagNotReady] = 1'b1;
     end
     if (ln.table_not_ready) flags[FlagNotReady] = 1'b1;
     ln.valid = (flags & InvalidFlags) == 0;
+
+    // An invalid line has no output to cut, so a later trigger leaves its flags alone
+    if (ln.aborted && ln.valid) flags[FlagAborted] = 1'b1;
     ln.window_end = ln.valid ? ln.w0 + ln.len_eff - 1 + Lag : ln.swap;
 
     // Channel events in the window

@@ -8,8 +8,759 @@ class nbf_tests_errors extends nbf_tests_faults;
   virtual task run_extra(string name, output bit found);
     found = 1'b1;
     case (name)
+      "abort_phases": abort_phases();
+      "crc_crowded": crc_crowded();
+      "crc_edge": crc_edge();
+      "late_first_trigger": late_first_trigger();
+      "table_crc_words": table_crc_words();
+      "table_axi_bursts": table_axi_bursts();
+      "table_fields": table_fields();
+      "fifo_backpressure": fifo_backpressure();
+      "clamp_sat": clamp_sat();
+      "all_excluded": all_excluded();
       default: super.run_extra(name, found);
     endcase
+  endtask
+
+  // Helpers
+  function bit [31:0] table_addr(nbf_frame f, int j);
+    return f.base + f.stride * 32'(j);
+  endfunction
+
+  function void reseal(ref bit [63:0] words[$]);
+    words[words.size()-1] = {32'd0, env.model.crc32(words, words.size() - 1)};
+  endfunction
+
+  function void flip(bit [31:0] addr, int word, int bit_index);
+    bit [31:0] key = (addr >> 3) + 32'(word);
+    env.mem.mem[key] = env.mem.mem[key] ^ (64'd1 << bit_index);
+  endfunction
+
+  function void check_plan(string test, bit [15:0] expected[$]);
+    foreach (expected[j]) begin
+      if (env.lines[j].exp_flags != expected[j])
+        nbf_log::error($sformatf(
+                       "%s: line %0d planned flags 0x%04h, meant 0x%04h",
+                       test,
+                       j,
+                       env.lines[j].exp_flags,
+                       expected[j]
+                       ));
+    end
+  endfunction
+
+  // Lines that were only cut short still compute every output they keep
+  function void check_cut_lines();
+    foreach (env.lines[j])
+    if (env.lines[j].valid && env.lines[j].exp_flags == 16'(1 << FlagAborted))
+      env.lines[j].check_data = 1'b1;
+  endfunction
+
+  function longint index_cycle(int index);
+    return env.adc.base + 2 * longint'(index);
+  endfunction
+
+  // No burst into a table's words after a given cycle, and its last word never arrives
+  function void check_fetch_stopped(string test, bit [31:0] addr, int words, longint after);
+    int late = 0;
+    int issued = 0;
+    foreach (env.mem.ar_at[a]) begin
+      if (a >= addr && a < addr + 32'(8 * words)) begin
+        issued++;
+        if (env.mem.ar_at[a] > after) late++;
+      end
+    end
+    if (issued == 0) nbf_log::error($sformatf("%s: table at 0x%08h was never requested", test, addr));
+    if (late != 0)
+      nbf_log::error($sformatf(
+                     "%s: %0d bursts of the cancelled table at 0x%08h issued after cycle %0d",
+                     test,
+                     late,
+                     addr,
+                     after
+                     ));
+    if (env.mem.delivered_at.exists(addr + 32'(8 * (words - 1))))
+      nbf_log::error($sformatf(
+                     "%s: the cancelled table at 0x%08h was read to its last word", test, addr));
+  endfunction
+
+  // The held word arrives in the planned period, so the case is the one meant
+  function void check_held(string test, bit [31:0] addr, int index);
+    longint at = env.mem.delivered_at.exists(addr) ? env.mem.delivered_at[addr] : -1;
+    if (at < index_cycle(index) || at > index_cycle(index) + 1)
+      nbf_log::error($sformatf(
+                     "%s: held word 0x%08h arrived at cycle %0d, planned for index %0d (cycle %0d)",
+                     test,
+                     addr,
+                     at,
+                     index,
+                     index_cycle(index)
+                     ));
+  endfunction
+
+  // Early triggers in each phase of a running line
+  task abort_phases();
+    int len = 700;
+    int segs[10] = '{8, 8, 8, 150, 8, 8, 8, 260, 8, 8};
+    bit phase[10] = '{0, 1, 0, 1, 0, 1, 1, 0, 0, 1};
+    int w[10];
+    int hold;
+    int fault_channel;
+    int fault_at;
+    bit [15:0] cut = 16'(1 << FlagAborted);
+    bit [15:0] empty = 16'((1 << FlagAborted) | (1 << FlagEmpty));
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    foreach (segs[k]) f.tables.push_back(random_table(f, segs[k]));
+    fault_channel = rng.range(0, 15);
+
+    // Cut in the lag before the swap, after the swap, mid-output and in the last GAP periods
+    w[0] = 40;
+    w[1] = w[0] + 300;
+    w[2] = w[1] + int'(Lag - Gap) + 7;
+    w[3] = w[2] + 650;
+    w[4] = w[3] + len;
+
+    // Cut while table 5 is in its CRC check, then line 5 is emptied the next period
+    hold = w[4] + int'(Lag - Gap) + 200;
+    w[5] = hold;
+    w[6] = w[5] + 1;
+
+    // Table 7 is mid-fetch when line 7 is emptied, so its fetch is cancelled
+    w[7] = w[6] + int'(Lag - Gap) + 200;
+    w[8] = w[7] + 1;
+    w[9] = w[8] + len + int'(Gap) + 100;
+    fault_at = w[6] + int'(Lag - Gap) + 20;
+
+    setup(f, w[9] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+
+    // A fault between line 6's swap and the swap line 7 would have had is charged to line 8
+    env.stim.set_valid(fault_channel, fault_at, fault_at + 2, ValidMissing);
+    env.mem.hold_index[table_addr(f, 5)+32'(8*(f.tables[5].word_count()-1))] = hold;
+    foreach (w[k]) void'(env.plan_trigger(w[k], phase[k]));
+    env.evaluate();
+    expected = '{cut, cut, cut, cut, cut, empty, 16'(cut | (1 << FlagChannelFault)), empty, 0, 0};
+    check_plan("abort_phases", expected);
+    if (env.lines[8].excluded != 64'(1) << fault_channel || env.lines[9].excluded != 0)
+      nbf_log::error("abort_phases: planned exclusions of lines 8 and 9");
+    if (env.lines[0].len_eff != 284 || env.lines[1].len_eff != 479 || env.lines[3].len_eff != len - int'(Gap))
+      nbf_log::error("abort_phases: planned cut lengths");
+    check_cut_lines();
+    env.run(1'b0);
+
+    if (!env.model_only) begin
+      longint request;
+      check_held("abort_phases", table_addr(f, 5) + 32'(8 * (f.tables[5].word_count() - 1)), hold);
+      check_fetch_stopped("abort_phases", table_addr(f, 7), f.tables[7].word_count(),
+                          index_cycle(w[8]) + 16);
+      request = env.mem.ar_at.exists(table_addr(f, 8)) ? env.mem.ar_at[table_addr(f, 8)] : -1;
+      if (request < index_cycle(w[8]) || request > index_cycle(w[8]) + 2 * longint'(env.mem.latency) + 16)
+        nbf_log::error($sformatf(
+                       "abort_phases: table 8 requested at cycle %0d, line 7 emptied at cycle %0d",
+                       request,
+                       index_cycle(w[8])
+                       ));
+    end
+    env.finish();
+  endtask
+
+  // Triggers in consecutive periods during a CRC check, and a next table too large to arrive
+  task crc_crowded();
+    int len = 1500;
+    int segs[4] = '{8, 260, 400, 8};
+    int w[4];
+    int hold;
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    foreach (segs[k]) f.tables.push_back(random_table(f, segs[k]));
+
+    // Table 2 starts at the emptying of line 1 and needs more than LAG - GAP periods
+    w[0] = 40;
+    hold = w[0] + int'(Lag - Gap) + 760;
+    w[1] = hold;
+    w[2] = hold + 1;
+    w[3] = w[2] + 600;
+    if (f.tables[2].word_count() <= 2 * int'(Lag - Gap))
+      nbf_log::error("crc_crowded: table 2 could arrive before its swap");
+    setup(f, w[3] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+    env.mem.hold_index[table_addr(f, 1)+32'(8*(f.tables[1].word_count()-1))] = hold;
+    void'(env.plan_trigger(w[0]));
+    void'(env.plan_trigger(w[1], 1'b0));
+    void'(env.plan_trigger(w[2], 1'b1));
+    void'(env.plan_trigger(w[3]));
+    env.lines[2].table_not_ready = 1'b1;
+    env.evaluate();
+    expected = '{16'(1 << FlagAborted), 16'((1 << FlagAborted) | (1 << FlagEmpty)),
+                 16'(1 << FlagNotReady), 16'd0};
+    check_plan("crc_crowded", expected);
+    check_cut_lines();
+    env.run(1'b0);
+    if (!env.model_only) begin
+      check_held("crc_crowded", table_addr(f, 1) + 32'(8 * (f.tables[1].word_count() - 1)), hold);
+      check_fetch_stopped("crc_crowded", table_addr(f, 2), f.tables[2].word_count(),
+                          index_cycle(w[2] + int'(Lag - Gap)) + 16);
+    end
+    env.finish();
+  endtask
+
+  // The last word of each table held to a few periods around its swap
+  task crc_edge();
+    int len = 128;
+    int spacing = 500;
+    int none = 99;
+    int middle = -50;
+    int lead[10] = '{2, 3, 1, 99, 0, 99, -1, 99, -50, 99};
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    foreach (lead[k]) f.tables.push_back(random_table(f, lead[k] == middle ? 40 : 8));
+
+    // One spare table, so that the fetch after the last line does not read table 0 again
+    f.tables.push_back(random_table(f, 8));
+    setup(f, 40 + 10 * spacing + 1200);
+    env.stim.fill_noise(rng, 6000);
+    foreach (lead[k]) begin
+      int w0 = 40 + k * spacing;
+      int swap = w0 + int'(Lag - Gap);
+      bit [31:0] base = table_addr(f, k);
+      nbf_line ln = env.plan_trigger(w0, k % 2 == 1);
+      if (lead[k] == middle) begin
+        // A word in the middle held past the swap leaves bursts outstanding at the cancel
+        env.mem.hold_index[base+32'(8*100)] = swap + 4;
+        ln.table_not_ready = 1'b1;
+      end else if (lead[k] != none) begin
+        env.mem.hold_index[base+32'(8*(f.tables[k].word_count()-1))] = swap - lead[k];
+        ln.table_not_ready = lead[k] <= 2;
+      end
+      expected.push_back(ln.table_not_ready ? 16'(1 << FlagNotReady) : 16'd0);
+    end
+    env.evaluate();
+    check_plan("crc_edge", expected);
+    env.run(1'b0);
+    if (!env.model_only) begin
+      foreach (lead[k]) begin
+        bit [31:0] base = table_addr(f, k);
+        int swap = 40 + k * spacing + int'(Lag - Gap);
+        if (lead[k] == middle) check_held("crc_edge", base + 32'(8 * 100), swap + 4);
+        else if (lead[k] != none)
+          check_held("crc_edge", base + 32'(8 * (f.tables[k].word_count() - 1)), swap - lead[k]);
+      end
+    end
+    env.finish();
+  endtask
+
+  // Three tables of a frame committed long before its first trigger
+  task late_first_trigger();
+    int len = 400;
+    int w[3];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 3; k++) f.tables.push_back(random_table(f, 24));
+    w[0] = 6000;
+    w[1] = w[0] + len + int'(Gap) + 40;
+    w[2] = w[1] + len + int'(Gap) + 300;
+    setup(f, w[2] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+    foreach (w[k]) void'(env.plan_trigger(w[k], k == 1));
+    env.evaluate();
+    env.expect_clean();
+    env.run(1'b0);
+    if (!env.model_only) check_second_fetch(f, w[0]);
+    env.finish();
+  endtask
+
+  // The table after table 0 may only be requested at line 0's swap
+  function void check_second_fetch(nbf_frame f, int w0);
+    longint request = env.mem.ar_at.exists(table_addr(f, 1)) ? env.mem.ar_at[table_addr(f, 1)] : -1;
+    if (request < index_cycle(w0 + int'(Lag - Gap)) - 4)
+      nbf_log::error($sformatf(
+                     "late_first_trigger: table 1 requested at cycle %0d, line 0 swaps at cycle %0d",
+                     request,
+                     index_cycle(w0 + int'(Lag - Gap))
+                     ));
+  endfunction
+
+  // One flipped bit in each part of a table, each followed by a clean table
+  task table_crc_words();
+    int len = 100;
+    int spacing = 300;
+    int per_beam;
+    int word[$];
+    int bit_index[$];
+    string where[$];
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+
+    // Words of a two-beam table of 12 segments, 43 per stored beam
+    per_beam = 16 + 3 + 24;
+    word = '{0, 0, 1, 1 + per_beam + 15, 1 + 16, per_beam + 19, 1 + 19, 1 + 20, 2 * per_beam, 2 * per_beam + 1,
+             2 * per_beam + 1};
+    bit_index = '{19, 60, 25, 50, 14, 63, -1, 7, 40, 0, 47};
+    where = '{"header bit 19", "header bit 60", "weight of beam 0 channel 0",
+              "reserved bits of beam 1 channel 15", "unused bits of a boundary",
+              "last boundary word of beam 1", "a stored code of beam 0", "an unused code word",
+              "last code word of beam 1", "CRC bit 0", "CRC bit 47"};
+    foreach (word[k]) begin
+      f.tables.push_back(random_table(f, 12));
+      f.tables.push_back(random_table(f, 12));
+    end
+    f.tables.push_back(random_table(f, 12));
+    setup(f, 40 + f.tables.size() * spacing + 1200);
+    env.stim.fill_noise(rng, 6000);
+    foreach (word[k]) begin
+      bit [31:0] base = table_addr(f, 2 * k);
+      int b = bit_index[k];
+
+      // A stored code is changed from 0 to 1 or from 1 to 0, never to 3
+      if (b < 0) begin
+        bit [63:0] w = env.mem.mem[(base>>3)+32'(word[k])];
+        b = 0;
+        for (int i = 15; i >= 0; i--) if (!w[2*i+1]) b = 2 * i;
+      end
+      flip(base, word[k], b);
+      if (f.tables[2*k].word_count() != 2 * per_beam + 2)
+        nbf_log::error("table_crc_words: table size");
+    end
+    for (int j = 0; j < f.tables.size(); j++) begin
+      void'(env.plan_trigger(40 + j * spacing, j % 3 == 1));
+      expected.push_back(j % 2 == 0 && j < 2 * word.size() ? 16'(1 << FlagTableCrc) : 16'd0);
+    end
+    env.evaluate();
+    check_plan("table_crc_words", expected);
+    foreach (word[k])
+    if (env.lines[2*k].exp_flags != 16'(1 << FlagTableCrc))
+      nbf_log::error($sformatf("table_crc_words: %s is not a CRC error", where[k]));
+    env.run();
+    env.finish();
+  endtask
+
+  // Error responses on the first, last and middle beats of each burst, and past the last word
+  task table_axi_bursts();
+    int len = 300;
+    int spacing = 450;
+    int at[8] = '{0, 63, 64, 150, 192, 213, 214, 255};
+    int unaligned_at[2] = '{1, 2};
+    bit [15:0] axi = 16'(1 << FlagTableAxi);
+    bit [15:0] expected[$];
+    int w0 = 40;
+    int commit_at;
+    nbf_frame f;
+    nbf_frame g;
+    if (!require(16, 2)) return;
+
+    // Aligned tables: bursts of words 0-63, 64-127, 128-191 and 192-255 before the header is known
+    f = new_frame(1, 1'b0, 0, 16, len);
+    f.base = f.base & ~32'h1FF;
+    f.stride = 32'h800;
+    foreach (at[k]) begin
+      f.tables.push_back(random_table(f, 40));
+      if (k < 6) f.tables.push_back(random_table(f, 40));
+    end
+    f.tables.push_back(random_table(f, 40));
+
+    // A base two words below a 512-byte boundary gives a first burst of two beats
+    g = new_frame(1, 1'b0, 0, 16, len);
+    g.base = (g.base & ~32'h1FF) + 32'h1F0;
+    g.stride = 32'h800;
+    for (int k = 0; k < 5; k++) g.tables.push_back(random_table(g, 40));
+    setup(f, 40 + 22 * spacing + 1500);
+    env.place_frame(g);
+    env.stim.fill_noise(rng, 6000);
+    if (f.tables[0].word_count() != 214) nbf_log::error("table_axi_bursts: table size");
+
+    // Bad and clean tables alternate, and beats past the last word are ignored
+    begin
+      int j = 0;
+      foreach (at[k]) begin
+        env.mem.resp_map[table_addr(f, j)+32'(8*at[k])] = k % 2 == 0 ? 2'b10 : 2'b11;
+        expected.push_back(at[k] < 214 ? axi : 16'd0);
+        j++;
+        if (k < 6) begin
+          expected.push_back(16'd0);
+          j++;
+        end
+      end
+      expected.push_back(16'd0);
+    end
+    foreach (expected[j]) begin
+      void'(env.plan_trigger(w0, j % 2 == 1));
+      w0 += spacing;
+    end
+
+    // Second frame
+    commit_at = w0 - spacing + int'(Lag - Gap) + 10;
+    env.plan_frame_commit(commit_at, g);
+    w0 = commit_at + 60;
+    foreach (unaligned_at[k]) begin
+      env.mem.resp_map[table_addr(g, 2*k)+32'(8*unaligned_at[k])] = k == 0 ? 2'b11 : 2'b10;
+      expected.push_back(axi);
+      expected.push_back(16'd0);
+    end
+    expected.push_back(16'd0);
+    for (int k = 0; k < 5; k++) begin
+      void'(env.plan_trigger(w0, k % 2 == 0));
+      w0 += spacing;
+    end
+    env.evaluate();
+    check_plan("table_axi_bursts", expected);
+    env.run(1'b0);
+
+    // The beats past the last word must really have been on the bus
+    if (!env.model_only) begin
+      foreach (at[k]) begin
+        if (at[k] >= 214) begin
+          int j = 2 * 6 + (k - 6);
+          if (!env.mem.delivered_at.exists(table_addr(f, j) + 32'(8 * at[k])))
+            nbf_log::error($sformatf(
+                           "table_axi_bursts: word %0d past the end of table %0d never read, case not run",
+                           at[k],
+                           j
+                           ));
+        end
+      end
+      if (!env.mem.ar_at.exists(g.base) || !env.mem.ar_at.exists(g.base + 32'h10))
+        nbf_log::error("table_axi_bursts: the unaligned table did not start with a short burst");
+    end
+    env.finish();
+  endtask
+
+  // Header and field checks of the parser at their limits
+  typedef enum {
+    FieldSegs,
+    FieldWordsMore,
+    FieldWordsLess,
+    FieldBeamsLess,
+    FieldBeamsMore,
+    FieldHalf,
+    FieldFirst,
+    FieldWidth,
+    FieldTag,
+    FieldTauOver,
+    FieldTauTop,
+    FieldUnit0,
+    FieldUnit5,
+    FieldUnit7,
+    FieldBoundZero,
+    FieldBoundEqual,
+    FieldBoundDown,
+    FieldCode3,
+    GoodTauMax,
+    GoodTauZero,
+    GoodCode3Unused,
+    GoodBoundTop,
+    GoodStartTop,
+    GoodPlain
+  } field_case_e;
+
+  // Changes to the table spec, before encoding
+  function void spoil_spec(nbf_table_spec t, field_case_e c);
+    int last = t.segs - 1;
+    case (c)
+      FieldTauOver: t.tau0[1][15] = TauMax + 1;
+      FieldTauTop: t.tau0[0][3] = 8191;
+      FieldUnit0: t.unit[0][0] = 0;
+      FieldUnit5: t.unit[1][8] = 5;
+      FieldUnit7: t.unit[1][15] = 7;
+      FieldBoundZero: t.bnd[1][0] = 0;
+      FieldBoundEqual: t.bnd[1][5] = t.bnd[1][4];
+      FieldBoundDown: t.bnd[1][last] = t.bnd[1][last-1] - 1;
+      FieldCode3: t.code[1][last][15] = 2'd3;
+      GoodTauMax, GoodTauZero: begin
+        int i = c == GoodTauMax ? 6 : 9;
+        t.tau0[0][i] = c == GoodTauMax ? TauMax : 0;
+        t.dir[0][i] = c == GoodTauZero;
+        for (int s = 0; s < t.segs; s++) t.code[0][s][i] = 2'd0;
+      end
+      GoodBoundTop: t.bnd[0][last] = 16383;
+      GoodStartTop: t.start[1][2] = 16383;
+      default: ;
+    endcase
+  endfunction
+
+  // Changes to the encoded words, resealed with a fresh CRC
+  function void spoil_words(ref bit [63:0] words[$], input field_case_e c);
+    bit [63:0] h = words[0];
+    case (c)
+      FieldSegs: begin
+        h[42:33] = 10'd513;
+        h[55:43] = 13'(2 + 2 * (16 + 129 + 2 * 513));
+      end
+      FieldWordsMore: h[55:43] = h[55:43] + 13'd1;
+      FieldWordsLess: h[55:43] = h[55:43] - 13'd1;
+      FieldBeamsLess: h[17:16] = 2'd0;
+      FieldBeamsMore: h[17:16] = 2'd2;
+      FieldHalf: h[18] = 1'b1;
+      FieldFirst: h[25:20] = 6'd2;
+      FieldWidth: h[32:26] = 7'd14;
+      FieldTag: h[15:0] = 16'h4247;
+      GoodCode3Unused: begin
+        // Code fields of channels 16 and up are not stored at this width
+        int sb_first_code = 1 + 16 + 3;
+        words[sb_first_code][33:32] = 2'd3;
+        words[sb_first_code+1][63:62] = 2'd3;
+      end
+      default: ;
+    endcase
+    words[0] = h;
+    reseal(words);
+  endfunction
+
+  task table_fields();
+    int len = 120;
+    int spacing = 260;
+    field_case_e cases[$];
+    bit [15:0] expected[$];
+    bit [15:0] format = 16'(1 << FlagTableFormat);
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+
+    // Each rejected table is followed by a clean one
+    for (int c = FieldSegs; c <= FieldCode3; c++) begin
+      cases.push_back(field_case_e'(c));
+      cases.push_back(GoodPlain);
+    end
+    for (int c = GoodTauMax; c <= GoodStartTop; c++) cases.push_back(field_case_e'(c));
+    foreach (cases[k]) begin
+      nbf_table_spec t = random_table(f, 12);
+      spoil_spec(t, cases[k]);
+      f.tables.push_back(t);
+      expected.push_back(cases[k] < GoodTauMax ? format : 16'd0);
+    end
+    setup(f, 40 + cases.size() * spacing + 1200);
+    foreach (cases[k]) begin
+      bit [63:0] words[$];
+      env.model.encode(f.tables[k], words);
+      spoil_words(words, cases[k]);
+      env.mem.load(table_addr(f, k), words);
+    end
+    env.stim.fill_noise(rng, 6000);
+    foreach (cases[k]) void'(env.plan_trigger(40 + k * spacing, k % 2 == 1));
+    env.evaluate();
+    check_plan("table_fields", expected);
+    foreach (cases[k])
+    if (env.lines[k].exp_flags != expected[k])
+      nbf_log::error($sformatf("table_fields: case %s planned wrong", cases[k].name()));
+    env.run();
+    env.finish();
+  endtask
+
+  // Stalls just inside and just past the output FIFO, and one across the next line's samples
+  task fifo_backpressure();
+    int len = 400;
+    int w[5];
+    int from[3];
+    int to[3];
+    int stall_index = 100;
+    int early[3];
+    bit [15:0] truncated = 16'(1 << FlagTruncated);
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 5; k++) f.tables.push_back(random_table(f, 12));
+    foreach (w[k]) w[k] = 40 + k * 700;
+
+    // 28 periods fit the 32-beat FIFO, 40 do not, and the third stall ends 200 periods before
+    // line 3's first output
+    from[0] = w[0] + int'(Lag) + stall_index;
+    to[0] = from[0] + 27;
+    from[1] = w[1] + int'(Lag) + stall_index;
+    to[1] = from[1] + 39;
+    from[2] = w[2] + int'(Lag) + stall_index;
+    to[2] = w[3] + 300;
+    setup(f, w[4] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+    foreach (w[k]) void'(env.plan_trigger(w[k], k == 3));
+    env.evaluate();
+    expected = '{16'd0, truncated, truncated, 16'd0, 16'd0};
+    foreach (expected[j]) begin
+      env.lines[j].exp_flags |= expected[j];
+      env.lines[j].check_data = 1'b1;
+    end
+    check_plan("fifo_backpressure", expected);
+    fork
+      begin
+        foreach (from[k]) begin
+          env.sink.stall_first = from[k];
+          env.sink.stall_last  = to[k];
+          env.adc.wait_index(from[k]);
+          early[k] = env.lines[k].beats_seen;
+          env.adc.wait_index(to[k] + 1);
+        end
+      end
+    join_none
+    env.run(1'b0);
+
+    // A full FIFO is delivered after the stall, give or take the beat in the output register
+    if (!env.model_only) begin
+      for (int j = 1; j <= 2; j++) begin
+        int after = env.lines[j].beats_seen - early[j];
+        nbf_log::info($sformatf(
+                      "fifo_backpressure: line %0d delivered %0d beats before its stall and %0d after",
+                      j,
+                      early[j],
+                      after
+                      ));
+        if (after < 31 || after > 33)
+          nbf_log::error($sformatf(
+                         "fifo_backpressure: line %0d delivered %0d beats after its stall began",
+                         j,
+                         after
+                         ));
+      end
+    end
+    env.finish();
+  endtask
+
+  // Delays that reach both ends of the range, step past them, and a saturating interpolator
+  function nbf_table_spec ramp_table(nbf_frame f, int overshoot_low, int overshoot_high);
+    nbf_table_spec t = new(1, 1'b0, 0, 16, 16);
+    for (int b = 0; b < 2; b++) begin
+      for (int s = 0; s < 16; s++) t.bnd[b][s] = 10 * (s + 1) + b;
+      for (int i = 0; i < 16; i++) begin
+        int u = 1 + i % 4;
+        int code = 1 + i % 2;
+        int steps = 12 / code;
+        t.unit[b][i] = u;
+        t.dir[b][i] = b == 0;
+        t.weight[b][i] = 2048;
+        t.tau0[b][i] = b == 0 ? 12 * u : TauMax - 12 * u;
+        for (int s = 0; s < steps; s++) t.code[b][s][i] = 2'(code);
+      end
+    end
+    if (overshoot_low >= 0) t.code[0][12][overshoot_low] = 2'd1;
+    if (overshoot_high >= 0) t.code[1][13][overshoot_high] = 2'd2;
+    return t;
+  endfunction
+
+  function void write_bank_plan(int index);
+    for (int k = 0; k < 64; k++) env.plan_write(index, 12'(RegCoefBase + 4 * k), {18'd0, 14'(env.coef[k])});
+    env.plan_write(index, RegCtrl, 32'h9);
+  endfunction
+
+  task clamp_sat();
+    int len = 300;
+    int spacing = 600;
+    int identity[64];
+    bit [15:0] clamped = 16'(1 << FlagDelayClamped);
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    f.tables.push_back(ramp_table(f, -1, -1));
+    f.tables.push_back(ramp_table(f, 3, -1));
+    f.tables.push_back(ramp_table(f, -1, 9));
+    f.tables.push_back(ramp_table(f, -1, -1));
+    f.tables.push_back(ramp_table(f, -1, -1));
+    identity = env.coef;
+    setup(f, 40 + 5 * spacing + 1200);
+    env.stim.fill_noise(rng, 6000);
+    for (int k = 0; k < 3; k++) void'(env.plan_trigger(40 + k * spacing, k == 1));
+
+    // Taps 1 and 2 at nearly 2 each give up to four times a sample, past the interpolator range
+    for (int p = 0; p < 16; p++) begin
+      env.coef[4*p+0] = 0;
+      env.coef[4*p+1] = 8191;
+      env.coef[4*p+2] = 8191;
+      env.coef[4*p+3] = 0;
+    end
+    write_bank_plan(40 + 2 * spacing + int'(Lag - Gap) + 10);
+    void'(env.plan_trigger(40 + 3 * spacing));
+    env.coef = identity;
+    write_bank_plan(40 + 3 * spacing + int'(Lag - Gap) + 10);
+    void'(env.plan_trigger(40 + 4 * spacing, 1'b1));
+    env.evaluate();
+    expected = '{16'd0, clamped, clamped, 16'(1 << FlagOutputSat), 16'd0};
+    check_plan("clamp_sat", expected);
+    foreach (env.lines[j]) env.lines[j].check_data = 1'b1;
+
+    // Only the interpolator saturates, the beam sums stay inside 16 bits
+    foreach (env.lines[3].exp_data[n]) begin
+      for (int b = 0; b < 2; b++) begin
+        int v = int'(shortint'(env.lines[3].exp_data[n][16*b+:16]));
+        if (v == 32767 || v == -32768) nbf_log::error("clamp_sat: planned beam saturation");
+      end
+    end
+    env.run();
+    env.finish();
+  endtask
+
+  // All 64 channels excluded by their own faults, then a partial exclusion and a long clip
+  task all_excluded();
+    int len = 300;
+    int w[5];
+    int partial[$];
+    bit [15:0] expected[$];
+    bit [63:0] partial_mask = '0;
+    nbf_frame f;
+    nbf_table_spec late_start;
+    if (!require(64, 4)) return;
+    f = new_frame(2, 1'b0, 0, 64, len);
+    for (int k = 0; k < 5; k++) f.tables.push_back(random_table(f, 16));
+
+    // Every channel of line 1 starts late, so its first beats have no active channel
+    late_start = f.tables[1];
+    for (int b = 0; b < 4; b++) for (int i = 0; i < 64; i++) late_start.start[b][i] = 20 + rng.range(0, 40);
+    env.stuck_run = 32;
+    w[0] = 40;
+    w[1] = 900;
+    w[2] = 1800;
+    w[3] = 2700;
+    w[4] = 3700;
+    setup(f, w[4] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+
+    // Between the windows of lines 0 and 1: half the channels misaligned, half stuck
+    for (int c = 0; c < 32; c++) env.stim.set_valid(c, 860, 865, ValidMissing);
+    for (int c = 32; c < 64; c++) env.stim.set_stuck(c, 850, 890, 100 + c);
+
+    // Between lines 1 and 2: 20 channels
+    while (partial.size() < 20) begin
+      int c = rng.range(0, 63);
+      if (!partial_mask[c]) begin
+        partial_mask[c] = 1'b1;
+        partial.push_back(c);
+      end
+    end
+    foreach (partial[k]) begin
+      if (k % 2 == 0) env.stim.set_valid(partial[k], 1720, 1721, ValidOffPhase);
+      else env.stim.set_stuck(partial[k], 1710, 1760, -3000 + k);
+    end
+
+    // Between lines 3 and 4: a clip at full scale five times longer than the stuck run
+    env.stim.set_stuck(5, 3510, 3660, 8191);
+    foreach (w[k]) void'(env.plan_trigger(w[k], k % 2 == 1));
+    env.evaluate();
+    expected = '{16'd0, 16'(1 << FlagNoChannels), 16'd0, 16'd0, 16'd0};
+    check_plan("all_excluded", expected);
+    if (env.lines[1].excluded != '1 || env.lines[2].excluded != partial_mask
+        || env.lines[3].excluded != 0 || env.lines[4].excluded != 0)
+      nbf_log::error("all_excluded: planned exclusions");
+    env.lines[1].check_data = 1'b1;
+    begin
+      int quiet = 0;
+      int flagged = 0;
+      foreach (env.lines[1].exp_data[n]) begin
+        if (env.lines[1].exp_data[n] != 0) nbf_log::error("all_excluded: nonzero planned beat");
+        if (env.lines[1].exp_user[n][2]) flagged++;
+        else quiet++;
+      end
+      if (quiet == 0 || flagged == 0)
+        nbf_log::error($sformatf("all_excluded: %0d quiet and %0d flagged beats planned", quiet, flagged));
+    end
+    env.run();
+    env.finish();
   endtask
 
 endclass
