@@ -27,14 +27,16 @@ First review
      - Parameter words stream into the next-line set as they arrive and the
        set is marked good at the CRC. A line is valid only if its own table
        was good before its swap.
-     - ``crc_timing`` (last word 3 periods before the swap, then 1 period after it)
+     - ``crc_timing`` (last word 3 periods before the swap, then 1 period after it),
+       ``crc_edge`` (2, 1 and 0 periods before the swap, and a word held past it)
      - passes
    * - Tables 0 and 1 are fetched long before the first trigger, and table 1
        overwrites the next-line set that line 0 still needs.
      - critical
      - One table is pending at a time, and the next fetch starts only at the
        swap, at a rejection, at a cancel or at a retirement.
-     - ``late_trigger``
+     - ``late_trigger``, ``late_first_trigger`` (three distinct tables, and
+       table 1 is not requested before line 0's swap)
      - passes
    * - Triggers in consecutive periods while table k+1 is in its CRC check.
        Line k+1 is empty, yet line k+2 runs with table k+1 and is called
@@ -43,7 +45,8 @@ First review
      - A table belongs to its line (tagged by line number). An empty line
        cancels its fetch, and its end of line goes through the queue in
        trigger order.
-     - ``trigger_during_crc``
+     - ``trigger_during_crc``, ``crc_crowded`` (line k+2, whose table cannot
+       arrive in time, is ``TABLE_NOT_READY``)
      - passes
    * - The stream stalls across 24 line ends and a fixed FIFO reserve loses
        an end-of-line beat.
@@ -57,7 +60,8 @@ First review
      - major
      - Output zero without a flag while no channel is active. The flag is
        raised only when channels are active and none is included.
-     - ``dynamic_aperture``, ``sw_disable_gain`` (all 64 channels disabled)
+     - ``dynamic_aperture``, ``sw_disable_gain`` (all 64 channels disabled),
+       ``all_excluded`` (all 64 channels excluded by their own faults)
      - passes
    * - Four unsteered parallel beams with a per-channel mirror give channels
        0 and 63 of one beam the same delay.
@@ -108,8 +112,8 @@ First review
      - An event flags every line whose window contains it, the health mask is
        sampled at the swap, and the stuck run restarts on full-scale and
        over-range samples.
-     - ``adc_faults``
-     - mid-line misalignment passes, a clip longer than the stuck run is not tested at the top level
+     - ``adc_faults``, ``all_excluded`` (a 150-sample clip with a stuck run of 32)
+     - passes
 
 Second review
 -------------

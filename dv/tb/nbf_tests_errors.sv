@@ -18,6 +18,9 @@ class nbf_tests_errors extends nbf_tests_faults;
       "fifo_backpressure": fifo_backpressure();
       "clamp_sat": clamp_sat();
       "all_excluded": all_excluded();
+      "reset_all_ports": reset_all_ports();
+      "watchdog_midline": watchdog_midline();
+      "empty_rejected": empty_rejected();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -84,7 +87,9 @@ class nbf_tests_errors extends nbf_tests_faults;
                      "%s: the cancelled table at 0x%08h was read to its last word", test, addr));
   endfunction
 
-  // The held word arrives in the planned period, so the case is the one meant
+  // The held word arrives in the planned period, so the case is the one meant. Tables with a
+  // held word are placed 2 KB apart, because the bursts issued before a header arrives read up
+  // to 256 words and would otherwise hold the memory on the next table's word.
   function void check_held(string test, bit [31:0] addr, int index);
     longint at = env.mem.delivered_at.exists(addr) ? env.mem.delivered_at[addr] : -1;
     if (at < index_cycle(index) || at > index_cycle(index) + 1)
@@ -101,9 +106,10 @@ class nbf_tests_errors extends nbf_tests_faults;
   // Early triggers in each phase of a running line
   task abort_phases();
     int len = 700;
-    int segs[10] = '{8, 8, 8, 150, 8, 8, 8, 260, 8, 8};
-    bit phase[10] = '{0, 1, 0, 1, 0, 1, 1, 0, 0, 1};
-    int w[10];
+    int segs[14] = '{8, 8, 8, 150, 8, 8, 8, 260, 8, 8, 8, 8, 8, 8};
+    bit phase[14] = '{0, 1, 0, 1, 0, 1, 1, 0, 0, 1, 0, 1, 0, 0};
+    int w[14];
+    int discarded_word = 500;
     int hold;
     int fault_channel;
     int fault_at;
@@ -134,19 +140,32 @@ class nbf_tests_errors extends nbf_tests_faults;
     w[9] = w[8] + len + int'(Gap) + 100;
     fault_at = w[6] + int'(Lag - Gap) + 20;
 
-    setup(f, w[9] + len + int'(Lag) + 700);
+    // A cut to exactly one output leaves the next table only 17 periods between the two swaps,
+    // so line 11 cannot be valid. Line 12 is then cut to none.
+    w[10] = w[9] + len + int'(Gap) + 100;
+    w[11] = w[10] + int'(Gap) + 1;
+    w[12] = w[11] + len + int'(Gap) + 100;
+    w[13] = w[12] + int'(Gap);
+
+    setup(f, w[13] + len + int'(Lag) + 700);
     env.stim.fill_noise(rng, 6000);
 
     // A fault between line 6's swap and the swap line 7 would have had is charged to line 8
     env.stim.set_valid(fault_channel, fault_at, fault_at + 2, ValidMissing);
     env.mem.hold_index[table_addr(f, 5)+32'(8*(f.tables[5].word_count()-1))] = hold;
+
+    // An error response on a beat that arrives after the cancel must be dropped with it
+    env.mem.resp_map[table_addr(f, 7)+32'(8*discarded_word)] = 2'b10;
     foreach (w[k]) void'(env.plan_trigger(w[k], phase[k]));
+    env.lines[11].table_not_ready = 1'b1;
     env.evaluate();
-    expected = '{cut, cut, cut, cut, cut, empty, 16'(cut | (1 << FlagChannelFault)), empty, 0, 0};
+    expected = '{cut, cut, cut, cut, cut, empty, 16'(cut | (1 << FlagChannelFault)), empty, 0, 0, cut,
+                 16'(1 << FlagNotReady), empty, 0};
     check_plan("abort_phases", expected);
     if (env.lines[8].excluded != 64'(1) << fault_channel || env.lines[9].excluded != 0)
       nbf_log::error("abort_phases: planned exclusions of lines 8 and 9");
-    if (env.lines[0].len_eff != 284 || env.lines[1].len_eff != 479 || env.lines[3].len_eff != len - int'(Gap))
+    if (env.lines[0].len_eff != 284 || env.lines[1].len_eff != 479
+        || env.lines[3].len_eff != len - int'(Gap) || env.lines[10].len_eff != 1)
       nbf_log::error("abort_phases: planned cut lengths");
     check_cut_lines();
     env.run(1'b0);
@@ -156,6 +175,9 @@ class nbf_tests_errors extends nbf_tests_faults;
       check_held("abort_phases", table_addr(f, 5) + 32'(8 * (f.tables[5].word_count() - 1)), hold);
       check_fetch_stopped("abort_phases", table_addr(f, 7), f.tables[7].word_count(),
                           index_cycle(w[8]) + 16);
+      if (!env.mem.delivered_at.exists(table_addr(f, 7) + 32'(8 * discarded_word))
+          || env.mem.delivered_at[table_addr(f, 7)+32'(8*discarded_word)] < index_cycle(w[8]))
+        nbf_log::error("abort_phases: the error beat of table 7 did not arrive after the cancel");
       request = env.mem.ar_at.exists(table_addr(f, 8)) ? env.mem.ar_at[table_addr(f, 8)] : -1;
       if (request < index_cycle(w[8]) || request > index_cycle(w[8]) + 2 * longint'(env.mem.latency) + 16)
         nbf_log::error($sformatf(
@@ -221,6 +243,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     if (!require(16, 2)) return;
     f = new_frame(1, 1'b0, 0, 16, len);
     foreach (lead[k]) f.tables.push_back(random_table(f, lead[k] == middle ? 40 : 8));
+    f.stride = 32'h800;
 
     // One spare table, so that the fetch after the last line does not read table 0 again
     f.tables.push_back(random_table(f, 8));
@@ -454,6 +477,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     FieldBoundEqual,
     FieldBoundDown,
     FieldCode3,
+    FieldTagAxi,
+    FieldCrcAxi,
     GoodTauMax,
     GoodTauZero,
     GoodCode3Unused,
@@ -502,7 +527,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       FieldHalf: h[18] = 1'b1;
       FieldFirst: h[25:20] = 6'd2;
       FieldWidth: h[32:26] = 7'd14;
-      FieldTag: h[15:0] = 16'h4247;
+      FieldTag, FieldTagAxi: h[15:0] = 16'h4247;
       GoodCode3Unused: begin
         // Code fields of channels 16 and up are not stored at this width
         int sb_first_code = 1 + 16 + 3;
@@ -513,6 +538,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     endcase
     words[0] = h;
     reseal(words);
+    if (c == FieldCrcAxi) words[words.size()-1] ^= 64'h1;
   endfunction
 
   task table_fields();
@@ -535,7 +561,11 @@ class nbf_tests_errors extends nbf_tests_faults;
       nbf_table_spec t = random_table(f, 12);
       spoil_spec(t, cases[k]);
       f.tables.push_back(t);
-      expected.push_back(cases[k] < GoodTauMax ? format : 16'd0);
+      case (cases[k])
+        FieldTagAxi: expected.push_back(16'(format | (1 << FlagTableAxi)));
+        FieldCrcAxi: expected.push_back(16'((1 << FlagTableCrc) | (1 << FlagTableAxi)));
+        default: expected.push_back(cases[k] < GoodTauMax ? format : 16'd0);
+      endcase
     end
     setup(f, 40 + cases.size() * spacing + 1200);
     foreach (cases[k]) begin
@@ -543,6 +573,9 @@ class nbf_tests_errors extends nbf_tests_faults;
       env.model.encode(f.tables[k], words);
       spoil_words(words, cases[k]);
       env.mem.load(table_addr(f, k), words);
+      if (cases[k] == FieldTagAxi) env.mem.resp_map[table_addr(f, k)] = 2'b10;
+      if (cases[k] == FieldCrcAxi)
+        env.mem.resp_map[table_addr(f, k)+32'(8*(words.size()-1))] = 2'b11;
     end
     env.stim.fill_noise(rng, 6000);
     foreach (cases[k]) void'(env.plan_trigger(40 + k * spacing, k % 2 == 1));
@@ -760,6 +793,165 @@ class nbf_tests_errors extends nbf_tests_faults;
         nbf_log::error($sformatf("all_excluded: %0d quiet and %0d flagged beats planned", quiet, flagged));
     end
     env.run();
+    env.finish();
+  endtask
+
+  // Lines whose tables were rejected and that are then emptied carry only ABORTED and EMPTY
+  task empty_rejected();
+    int len = 300;
+    int w[6];
+    int hold;
+    bit [15:0] empty = 16'((1 << FlagAborted) | (1 << FlagEmpty));
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 6; k++) f.tables.push_back(random_table(f, 12));
+    f.stride = 32'h800;
+
+    // Table 1 fails on its header before line 1 is triggered, table 3 fails its CRC after
+    w[0] = 40;
+    w[1] = 700;
+    w[2] = w[1] + 1;
+    hold = w[2] + int'(Lag - Gap) + 150;
+    w[3] = hold - 3;
+    w[4] = hold + 5;
+    w[5] = w[4] + len + int'(Gap) + 100;
+    setup(f, w[5] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+    env.mem.resp_map[table_addr(f, 1)] = 2'b11;
+    flip(table_addr(f, 3), f.tables[3].word_count() - 1, 5);
+    env.mem.hold_index[table_addr(f, 3)+32'(8*(f.tables[3].word_count()-1))] = hold;
+    foreach (w[k]) void'(env.plan_trigger(w[k], k == 2));
+    env.evaluate();
+    expected = '{0, empty, 0, empty, 0, 0};
+    check_plan("empty_rejected", expected);
+    env.run(1'b0);
+    if (!env.model_only)
+      check_held("empty_rejected", table_addr(f, 3) + 32'(8 * (f.tables[3].word_count() - 1)), hold);
+    env.finish();
+  endtask
+
+  // The watchdog retires pending lines while a long line is still running
+  task watchdog_midline();
+    int len = 900;
+    int period = 250;
+    int w0 = 40;
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 7; k++) f.tables.push_back(random_table(f, 8));
+    env.watchdog = period;
+    setup(f, w0 + 4 * period + 2 * len + 2000, 1'b0);
+    env.stim.fill_noise(rng, 6000);
+    env.plan_frame_commit(20, f);
+
+    // Four retirements fall in line 0's lag and outputs, then a trigger, and a stop ends the
+    // frame before the watchdog runs out again
+    void'(env.plan_trigger(w0));
+    for (int k = 1; k <= 4; k++) void'(env.plan_retire(w0 + k * period));
+    void'(env.plan_trigger(w0 + 4 * period + 100, 1'b1));
+    env.plan_write(w0 + 4 * period + 200, RegCtrl, 32'h5);
+    env.evaluate();
+    expected = '{0, 16'(1 << FlagMissingTrigger), 16'(1 << FlagMissingTrigger),
+                 16'(1 << FlagMissingTrigger), 16'(1 << FlagMissingTrigger), 0};
+    check_plan("watchdog_midline", expected);
+    if (env.lines[5].table_index != 5 || env.lines[0].len_eff != len)
+      nbf_log::error("watchdog_midline: planned line 5");
+    env.run();
+    env.finish();
+  endtask
+
+  // Reset with a line mid-output, its beats held by the sink and table bursts outstanding,
+  // then every port in the first cycle after the internal reset ends
+  task reset_all_ports();
+    int length = 384;
+    int held = 0;
+    int cycles = 0;
+    bit [31:0] data;
+    bit slverr;
+    bit ready_seen;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, NCH, length);
+    f.tables.push_back(random_table(f, 8));
+    f.tables.push_back(random_table(f, 400));
+    env.mem.latency = 150;
+    setup(f, 16);
+    open_scratch(64, f.length);
+    env.sink.mode = ReadyStalls;
+    env.sink.stall_every = 1_000_000_000;
+    env.sink.stall_len = 1_000_000_000;
+
+    // Table 1 is fetched from line 0's swap while line 0 fills the stalled FIFO
+    wait_cycles(400);
+    pulse_trigger();
+    while ((held < 64 || env.mem.inflight.size() == 0) && cycles < 6000) begin
+      @(env.sink.vif.cb);
+      cycles++;
+      held = env.sink.vif.cb.tvalid === 1'b1 ? held + 1 : 0;
+    end
+    if (held < 64 || env.mem.inflight.size() == 0)
+      nbf_log::error($sformatf(
+                     "traffic before the reset: tvalid held %0d cycles, %0d bursts outstanding",
+                     held,
+                     env.mem.inflight.size()
+                     ));
+
+    first_cycle_checked = 1'b0;
+    fork
+      apply_reset(5);
+      begin
+        wait (env.ctl.rst_n === 1'b0);
+        env.sink.mode = ReadyAlways;
+        env.apb.write(RegFrameLength, 32'd777);
+      end
+      begin
+        wait (env.ctl.rst_n === 1'b0);
+        wait (env.ctl.rst_n === 1'b1);
+        wait (env.ctl.block_rst_n === 1'b1);
+        @(negedge env.ctl.clk);
+        first_cycle_checked = 1'b1;
+        ready_seen = env.apb.vif.pready === 1'b1;
+        if (env.apb.vif.psel !== 1'b1 || env.apb.vif.penable !== 1'b1 || env.apb.vif.pwrite !== 1'b1)
+          nbf_log::error("apb: held write not in its access phase in the first cycle after reset");
+        if (env.mem.vif.rready !== 1'b1) nbf_log::error("rready low in the first cycle after reset");
+        if (env.mem.vif.arvalid !== 1'b0) nbf_log::error("arvalid high in the first cycle after reset");
+        if (env.sink.vif.tready !== 1'b1) nbf_log::error("sink not ready in the first cycle after reset");
+        if (env.sink.vif.tvalid !== 1'b0) nbf_log::error("tvalid high in the first cycle after reset");
+        if (env.apb.vif.irq !== 1'b0) nbf_log::error("irq high in the first cycle after reset");
+        env.trig.vif.trig = 1'b1;
+        env.adc.vif.adc_valid = '1;
+        env.adc.vif.adc_data = {NCH{16'h1FFF}};
+        @(negedge env.ctl.clk);
+        env.trig.vif.trig = 1'b0;
+        env.adc.vif.adc_data = '0;
+        if (!ready_seen) late_ready("held write", 1);
+      end
+    join
+    if (!first_cycle_checked) nbf_log::error("first cycle after reset not checked");
+
+    // Nothing stale comes out and nothing is read before the next commit
+    idle_stop = 1'b0;
+    fork
+      watch_idle();
+    join_none
+    held_read(RegFrameLength, data, slverr);
+    if (data !== 32'd777 || slverr !== 1'b0)
+      nbf_log::error($sformatf("apb: FRAME_LENGTH reads 0x%08h after the first-cycle write", data));
+    env.apb.check(RegStatus, 32'h0);
+    env.apb.check(RegCurrent, 32'h0);
+    env.apb.check(RegIrqStatus, 32'h0);
+    env.apb.check(RegCntBase, 32'h0);
+    wait_cycles(300);
+    idle_stop = 1'b1;
+    wait_cycles(1);
+    if (stale_beats != 0) nbf_log::error($sformatf("%0d stream beats after the reset", stale_beats));
+    if (early_reads != 0) nbf_log::error("read issued after the reset before a commit");
+
+    env.mem.latency = 64;
+    restart_clean(256, 16);
     env.finish();
   endtask
 

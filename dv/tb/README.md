@@ -97,6 +97,19 @@ where the test does not need the full array.
 | `reset_midburst` | a reset with table bursts outstanding drops them in the memory as well, no read or beat follows until the next commit, and the restarted lines are clean |
 | `reset_midstream` | a reset while the sink stalls a full output FIFO leaves no stale beat, and the restarted lines are clean |
 | `reset_first_cycle` | a write held across the release completes in the first cycle after reset, a read follows with no wait state, and a trigger and all-valid ADC words in that cycle are ignored (line numbers restart at 0) |
+| `abort_phases` | early triggers cut a line in its lag before and after the swap, mid-output, in its last 16 trigger periods, during the next table's fetch and during its CRC check, each at `w1 - w0 - 16` with `ABORTED` and exact data. A line emptied during its fetch issues no further bursts, drops an error response that arrives after the cancel, and never swaps, so a channel fault before its swap is charged to the next line. A cut to one output leaves the next table 17 periods, so that line is `TABLE_NOT_READY`, and a cut to none gives an empty line |
+| `crc_crowded` | triggers in consecutive periods while table k+1 is in its CRC check cut line k, empty line k+1, and line k+2, whose table cannot arrive in `LAG - GAP` periods, is `TABLE_NOT_READY` and its fetch stops at the swap |
+| `crc_edge` | the last table word arrives 3 periods before the swap (clean) or 2, 1 and 0 periods before and 1 after it (`TABLE_NOT_READY`), and a word held past the swap leaves bursts outstanding; every following line is clean |
+| `late_first_trigger` | three distinct tables, the first trigger 6,000 periods after the commit, table 1 not requested before line 0's swap |
+| `table_crc_words` | one flipped bit in the header, a parameter, a boundary, a stored code, an unused code word and the CRC word each give `TABLE_CRC`, and every following line is clean |
+| `table_axi_bursts` | SLVERR and DECERR on the first, last and middle beats of the first, middle and last bursts give `TABLE_AXI`, error responses on beats past the last word are ignored, and a table starting two words below a 512-byte boundary is checked too |
+| `table_fields` | every header and field check at its limit (513 segments, word count off by one, beam count, half flag, first channel, width, tag, initial delay 7,696, units 0, 5 and 7, boundary 0, equal and decreasing, code 3), an error response on the beat of a field error or a CRC mismatch giving both flags, and the accepted limits (initial delays 0 and 7,695, code 3 in unused fields, boundary 16,383, start sample 16,383) |
+| `fifo_backpressure` | a 28-period stall is absorbed, a 40-period stall truncates with exactly 32 beats delivered after it began, and a line whose samples are written during a long stall is clean |
+| `clamp_sat` | delays stepping exactly to 0 and 7,695 are clean, one step past either end gives `DELAY_CLAMPED`, and a coefficient gain near 4 saturates the interpolator without saturating the beam (`OUTPUT_SAT`), all with exact data |
+| `all_excluded` | all 64 channels excluded by misalignment and stuck runs give zeros with `NOCH` after the start samples, 20 excluded channels give a clean line with gain correction, and a 150-sample full-scale clip is not taken for a stuck channel |
+| `watchdog_midline` | four lines retired by the watchdog while a 900-sample line runs take their end-of-line beats after it and leave it uncut, and the next triggered line gets its own table |
+| `empty_rejected` | a line whose table was rejected before its trigger, and one whose table fails its CRC three periods after its trigger, are both emptied and carry only `ABORTED` and `EMPTY` |
+| `reset_all_ports` | a reset during a line, with its beats held by the sink and table bursts outstanding, then an APB write completing, `rready` high and a ready sink in the first cycle after it, with the trigger and ADC words of that cycle ignored |
 
 ## Shared cases
 
