@@ -120,6 +120,9 @@ class nbf_tests_errors extends nbf_tests_faults;
     if (!require(16, 2)) return;
     f = new_frame(1, 1'b0, 0, 16, len);
     foreach (segs[k]) f.tables.push_back(random_table(f, segs[k]));
+
+    // A spare table takes the fetch after the last line, so table 0 is read only once
+    f.tables.push_back(random_table(f, 8));
     fault_channel = rng.range(0, 15);
 
     // Cut in the lag before the swap, after the swap, mid-output and in the last GAP periods
@@ -154,6 +157,9 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.stim.set_valid(fault_channel, fault_at, fault_at + 2, ValidMissing);
     env.mem.hold_index[table_addr(f, 5)+32'(8*(f.tables[5].word_count()-1))] = hold;
 
+    // Line 0 is cut while its own table is in its CRC check
+    env.mem.hold_index[table_addr(f, 0)+32'(8*(f.tables[0].word_count()-1))] = w[1];
+
     // An error response on a beat that arrives after the cancel must be dropped with it
     env.mem.resp_map[table_addr(f, 7)+32'(8*discarded_word)] = 2'b10;
     foreach (w[k]) void'(env.plan_trigger(w[k], phase[k]));
@@ -173,6 +179,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     if (!env.model_only) begin
       longint request;
       check_held("abort_phases", table_addr(f, 5) + 32'(8 * (f.tables[5].word_count() - 1)), hold);
+      check_held("abort_phases", table_addr(f, 0) + 32'(8 * (f.tables[0].word_count() - 1)), w[1]);
       check_fetch_stopped("abort_phases", table_addr(f, 7), f.tables[7].word_count(),
                           index_cycle(w[8]) + 16);
       if (!env.mem.delivered_at.exists(table_addr(f, 7) + 32'(8 * discarded_word))
