@@ -21,6 +21,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "reset_all_ports": reset_all_ports();
       "watchdog_midline": watchdog_midline();
       "empty_rejected": empty_rejected();
+      "abort_edges": abort_edges();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -800,6 +801,47 @@ class nbf_tests_errors extends nbf_tests_faults;
         nbf_log::error($sformatf("all_excluded: %0d quiet and %0d flagged beats planned", quiet, flagged));
     end
     env.run();
+    env.finish();
+  endtask
+
+  // Cuts in the period of the swap, around the first output and at the end of the trigger window
+  task abort_edges();
+    int len = 600;
+    int step[8] = '{488, 504, 503, 489, 600, 616, 615, 700};
+    int w0 = 40;
+    int hold;
+    bit [15:0] cut = 16'(1 << FlagAborted);
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 12; k++) f.tables.push_back(random_table(f, 8));
+    f.stride = 32'h800;
+    setup(f, 40 + 12 * 700 + 1500);
+    env.stim.fill_noise(rng, 6000);
+    void'(env.plan_trigger(w0));
+    foreach (step[k]) begin
+      w0 += step[k];
+      void'(env.plan_trigger(w0, k % 2 == 1));
+    end
+
+    // Table 9 fails its CRC in the period in which its line is emptied
+    hold = w0 + int'(Lag - Gap) + 150;
+    flip(table_addr(f, 9), f.tables[9].word_count() - 1, 9);
+    env.mem.hold_index[table_addr(f, 9)+32'(8*(f.tables[9].word_count()-1))] = hold;
+    void'(env.plan_trigger(hold - 10));
+    void'(env.plan_trigger(hold));
+    void'(env.plan_trigger(hold + len + int'(Gap) + 100));
+    env.evaluate();
+    expected = '{cut, cut, cut, cut, cut, 0, cut, 0, 0, 16'(cut | (1 << FlagEmpty)), 0, 0};
+    check_plan("abort_edges", expected);
+    if (env.lines[0].len_eff != 472 || env.lines[1].len_eff != 488 || env.lines[5].len_eff != len
+        || env.lines[6].len_eff != len - 1)
+      nbf_log::error("abort_edges: planned lengths");
+    check_cut_lines();
+    env.run(1'b0);
+    if (!env.model_only)
+      check_held("abort_edges", table_addr(f, 9) + 32'(8 * (f.tables[9].word_count() - 1)), hold);
     env.finish();
   endtask
 
