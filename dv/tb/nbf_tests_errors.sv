@@ -22,6 +22,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "watchdog_midline": watchdog_midline();
       "empty_rejected": empty_rejected();
       "abort_edges": abort_edges();
+      "random_errors": random_errors();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -74,7 +75,8 @@ class nbf_tests_errors extends nbf_tests_faults;
         if (env.mem.ar_at[a] > after) late++;
       end
     end
-    if (issued == 0) nbf_log::error($sformatf("%s: table at 0x%08h was never requested", test, addr));
+    if (issued == 0)
+      nbf_log::error($sformatf("%s: table at 0x%08h was never requested", test, addr));
     if (late != 0)
       nbf_log::error($sformatf(
                      "%s: %0d bursts of the cancelled table at 0x%08h issued after cycle %0d",
@@ -100,7 +102,9 @@ class nbf_tests_errors extends nbf_tests_faults;
                      addr,
                      at,
                      index,
-                     index_cycle(index)
+                     index_cycle(
+                         index
+                     )
                      ));
   endfunction
 
@@ -166,8 +170,22 @@ class nbf_tests_errors extends nbf_tests_faults;
     foreach (w[k]) void'(env.plan_trigger(w[k], phase[k]));
     env.lines[11].table_not_ready = 1'b1;
     env.evaluate();
-    expected = '{cut, cut, cut, cut, cut, empty, 16'(cut | (1 << FlagChannelFault)), empty, 0, 0, cut,
-                 16'(1 << FlagNotReady), empty, 0};
+    expected = '{
+        cut,
+        cut,
+        cut,
+        cut,
+        cut,
+        empty,
+        16'(cut | (1 << FlagChannelFault)),
+        empty,
+        0,
+        0,
+        cut,
+        16'(1 << FlagNotReady),
+        empty,
+        0
+    };
     check_plan("abort_phases", expected);
     if (env.lines[8].excluded != 64'(1) << fault_channel || env.lines[9].excluded != 0)
       nbf_log::error("abort_phases: planned exclusions of lines 8 and 9");
@@ -181,17 +199,28 @@ class nbf_tests_errors extends nbf_tests_faults;
       longint request;
       check_held("abort_phases", table_addr(f, 5) + 32'(8 * (f.tables[5].word_count() - 1)), hold);
       check_held("abort_phases", table_addr(f, 0) + 32'(8 * (f.tables[0].word_count() - 1)), w[1]);
-      check_fetch_stopped("abort_phases", table_addr(f, 7), f.tables[7].word_count(),
-                          index_cycle(w[8]) + 16);
-      if (!env.mem.delivered_at.exists(table_addr(f, 7) + 32'(8 * discarded_word))
-          || env.mem.delivered_at[table_addr(f, 7)+32'(8*discarded_word)] < index_cycle(w[8]))
+      check_fetch_stopped("abort_phases", table_addr(f, 7), f.tables[7].word_count(), index_cycle(
+                          w[8]) + 16);
+      if (!env.mem.delivered_at.exists(
+              table_addr(f, 7) + 32'(8 * discarded_word)
+          ) || env.mem.delivered_at[table_addr(
+              f, 7
+          )+32'(8*discarded_word)] < index_cycle(
+              w[8]
+          ))
         nbf_log::error("abort_phases: the error beat of table 7 did not arrive after the cancel");
       request = env.mem.ar_at.exists(table_addr(f, 8)) ? env.mem.ar_at[table_addr(f, 8)] : -1;
-      if (request < index_cycle(w[8]) || request > index_cycle(w[8]) + 2 * longint'(env.mem.latency) + 16)
+      if (request < index_cycle(
+              w[8]
+          ) || request > index_cycle(
+              w[8]
+          ) + 2 * longint'(env.mem.latency) + 16)
         nbf_log::error($sformatf(
                        "abort_phases: table 8 requested at cycle %0d, line 7 emptied at cycle %0d",
                        request,
-                       index_cycle(w[8])
+                       index_cycle(
+                           w[8]
+                       )
                        ));
     end
     env.finish();
@@ -226,15 +255,19 @@ class nbf_tests_errors extends nbf_tests_faults;
     void'(env.plan_trigger(w[3]));
     env.lines[2].table_not_ready = 1'b1;
     env.evaluate();
-    expected = '{16'(1 << FlagAborted), 16'((1 << FlagAborted) | (1 << FlagEmpty)),
-                 16'(1 << FlagNotReady), 16'd0};
+    expected = '{
+        16'(1 << FlagAborted),
+        16'((1 << FlagAborted) | (1 << FlagEmpty)),
+        16'(1 << FlagNotReady),
+        16'd0
+    };
     check_plan("crc_crowded", expected);
     check_cut_lines();
     env.run(1'b0);
     if (!env.model_only) begin
       check_held("crc_crowded", table_addr(f, 1) + 32'(8 * (f.tables[1].word_count() - 1)), hold);
-      check_fetch_stopped("crc_crowded", table_addr(f, 2), f.tables[2].word_count(),
-                          index_cycle(w[2] + int'(Lag - Gap)) + 16);
+      check_fetch_stopped("crc_crowded", table_addr(f, 2), f.tables[2].word_count(), index_cycle(
+                          w[2] + int'(Lag - Gap)) + 16);
     end
     env.finish();
   endtask
@@ -315,7 +348,9 @@ class nbf_tests_errors extends nbf_tests_faults;
       nbf_log::error($sformatf(
                      "late_first_trigger: table 1 requested at cycle %0d, line 0 swaps at cycle %0d",
                      request,
-                     index_cycle(w0 + int'(Lag - Gap))
+                     index_cycle(
+                         w0 + int'(Lag - Gap)
+                     )
                      ));
   endfunction
 
@@ -334,13 +369,33 @@ class nbf_tests_errors extends nbf_tests_faults;
 
     // Words of a two-beam table of 12 segments, 43 per stored beam
     per_beam = 16 + 3 + 24;
-    word = '{0, 0, 1, 1 + per_beam + 15, 1 + 16, per_beam + 19, 1 + 19, 1 + 20, 2 * per_beam, 2 * per_beam + 1,
-             2 * per_beam + 1};
+    word = '{
+        0,
+        0,
+        1,
+        1 + per_beam + 15,
+        1 + 16,
+        per_beam + 19,
+        1 + 19,
+        1 + 20,
+        2 * per_beam,
+        2 * per_beam + 1,
+        2 * per_beam + 1
+    };
     bit_index = '{19, 60, 25, 50, 14, 63, -1, 7, 40, 0, 47};
-    where = '{"header bit 19", "header bit 60", "weight of beam 0 channel 0",
-              "reserved bits of beam 1 channel 15", "unused bits of a boundary",
-              "last boundary word of beam 1", "a stored code of beam 0", "an unused code word",
-              "last code word of beam 1", "CRC bit 0", "CRC bit 47"};
+    where = '{
+        "header bit 19",
+        "header bit 60",
+        "weight of beam 0 channel 0",
+        "reserved bits of beam 1 channel 15",
+        "unused bits of a boundary",
+        "last boundary word of beam 1",
+        "a stored code of beam 0",
+        "an unused code word",
+        "last code word of beam 1",
+        "CRC bit 0",
+        "CRC bit 47"
+    };
     foreach (word[k]) begin
       f.tables.push_back(random_table(f, 12));
       f.tables.push_back(random_table(f, 12));
@@ -369,8 +424,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.evaluate();
     check_plan("table_crc_words", expected);
     foreach (word[k])
-    if (env.lines[2*k].exp_flags != 16'(1 << FlagTableCrc))
-      nbf_log::error($sformatf("table_crc_words: %s is not a CRC error", where[k]));
+      if (env.lines[2*k].exp_flags != 16'(1 << FlagTableCrc))
+        nbf_log::error($sformatf("table_crc_words: %s is not a CRC error", where[k]));
     env.run();
     env.finish();
   endtask
@@ -511,7 +566,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       GoodTauMax, GoodTauZero: begin
         int i = c == GoodTauMax ? 6 : 9;
         t.tau0[0][i] = c == GoodTauMax ? TauMax : 0;
-        t.dir[0][i] = c == GoodTauZero;
+        t.dir[0][i]  = c == GoodTauZero;
         for (int s = 0; s < t.segs; s++) t.code[0][s][i] = 2'd0;
       end
       GoodBoundTop: t.bnd[0][last] = 16383;
@@ -538,9 +593,9 @@ class nbf_tests_errors extends nbf_tests_faults;
       FieldTag, FieldTagAxi: h[15:0] = 16'h4247;
       GoodCode3Unused: begin
         // Code fields of channels 16 and up are not stored at this width
-        int sb_first_code = 1 + 16 + 3;
-        words[sb_first_code][33:32] = 2'd3;
-        words[sb_first_code+1][63:62] = 2'd3;
+        int code_word = 1 + 16 + 3;
+        words[code_word][33:32]   = 2'd3;
+        words[code_word+1][63:62] = 2'd3;
       end
       default: ;
     endcase
@@ -590,8 +645,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.evaluate();
     check_plan("table_fields", expected);
     foreach (cases[k])
-    if (env.lines[k].exp_flags != expected[k])
-      nbf_log::error($sformatf("table_fields: case %s planned wrong", cases[k].name()));
+      if (env.lines[k].exp_flags != expected[k])
+        nbf_log::error($sformatf("table_fields: case %s planned wrong", cases[k].name()));
     env.run();
     env.finish();
   endtask
@@ -615,11 +670,11 @@ class nbf_tests_errors extends nbf_tests_faults;
     // 28 periods fit the 32-beat FIFO, 40 do not, and the third stall ends 200 periods before
     // line 3's first output
     from[0] = w[0] + int'(Lag) + stall_index;
-    to[0] = from[0] + 27;
+    to[0]   = from[0] + 27;
     from[1] = w[1] + int'(Lag) + stall_index;
-    to[1] = from[1] + 39;
+    to[1]   = from[1] + 39;
     from[2] = w[2] + int'(Lag) + stall_index;
-    to[2] = w[3] + 300;
+    to[2]   = w[3] + 300;
     setup(f, w[4] + len + int'(Lag) + 700);
     env.stim.fill_noise(rng, 6000);
     foreach (w[k]) void'(env.plan_trigger(w[k], k == 3));
@@ -654,11 +709,9 @@ class nbf_tests_errors extends nbf_tests_faults;
                       after
                       ));
         if (after < 31 || after > 33)
-          nbf_log::error($sformatf(
-                         "fifo_backpressure: line %0d delivered %0d beats after its stall began",
-                         j,
-                         after
-                         ));
+          nbf_log::error(
+              $sformatf(
+              "fifo_backpressure: line %0d delivered %0d beats after its stall began", j, after));
       end
     end
     env.finish();
@@ -686,7 +739,8 @@ class nbf_tests_errors extends nbf_tests_faults;
   endfunction
 
   function void write_bank_plan(int index);
-    for (int k = 0; k < 64; k++) env.plan_write(index, 12'(RegCoefBase + 4 * k), {18'd0, 14'(env.coef[k])});
+    for (int k = 0; k < 64; k++)
+    env.plan_write(index, 12'(RegCoefBase + 4 * k), {18'd0, 14'(env.coef[k])});
     env.plan_write(index, RegCtrl, 32'h9);
   endfunction
 
@@ -752,7 +806,8 @@ class nbf_tests_errors extends nbf_tests_faults;
 
     // Every channel of line 1 starts late, so its first beats have no active channel
     late_start = f.tables[1];
-    for (int b = 0; b < 4; b++) for (int i = 0; i < 64; i++) late_start.start[b][i] = 20 + rng.range(0, 40);
+    for (int b = 0; b < 4; b++)
+      for (int i = 0; i < 64; i++) late_start.start[b][i] = 20 + rng.range(0, 40);
     env.stuck_run = 32;
     w[0] = 40;
     w[1] = 900;
@@ -798,7 +853,102 @@ class nbf_tests_errors extends nbf_tests_faults;
         else quiet++;
       end
       if (quiet == 0 || flagged == 0)
-        nbf_log::error($sformatf("all_excluded: %0d quiet and %0d flagged beats planned", quiet, flagged));
+        nbf_log::error($sformatf(
+                       "all_excluded: %0d quiet and %0d flagged beats planned", quiet, flagged));
+    end
+    env.run();
+    env.finish();
+  endtask
+
+  // Random early triggers and damaged tables
+  // A cut to 17 to 40 periods leaves the next table too little time, so that line is planned
+  // TABLE_NOT_READY with a good table. That only holds when the cut line's own table is good,
+  // because a rejected table starts the next fetch at once.
+  task random_errors();
+    int len = 300;
+    int count = 60;
+    int spacing[$];
+    bit bad[$];
+    bit short_next[$];
+    int w0 = 40;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    env.sink.mode = ReadyRandom;
+    env.sink.ready_percent = 80;
+
+    // Spacing to the next trigger, and which tables are damaged
+    for (int k = 0; k < count; k++) begin
+      bit after_short = k > 0 && short_next[k-1];
+      int kind = rng.range(0, 9);
+      bad.push_back(!after_short && rng.chance(40));
+      short_next.push_back(1'b0);
+      if (after_short) spacing.push_back(rng.range(250, 500));
+      else if (kind < 3) spacing.push_back(rng.range(1, 15));
+      else if (kind < 5 && !bad[k]) begin
+        spacing.push_back(rng.range(17, 40));
+        short_next[k] = 1'b1;
+      end else if (kind < 8) spacing.push_back(rng.range(150, 315));
+      else spacing.push_back(rng.range(316, 500));
+    end
+    for (int k = 0; k <= count; k++) f.tables.push_back(random_table(f, rng.range(0, 10)));
+    f.stride = 32'h800;
+    setup(f, 40 + 520 * count + 1500);
+    env.stim.fill_noise(rng, 6000);
+
+    // One fault per damaged table: a flipped bit, an error response or a bad field
+    for (int k = 0; k < count; k++) begin
+      bit [31:0] base = table_addr(f, k);
+      int words = f.tables[k].word_count();
+      if (!bad[k]) continue;
+      case (rng.range(
+          0, 3
+      ))
+        0: flip(base, words - 1, rng.range(0, 63));
+        1: flip(base, rng.range(1, 16), rng.range(20, 31));
+        2: env.mem.resp_map[base+32'(8*rng.range(0, words+40))] = rng.chance(50) ? 2'b10 : 2'b11;
+        default: begin
+          bit [63:0] words_seen[$];
+          env.model.encode(f.tables[k], words_seen);
+          words_seen[rng.range(1, 16)][18:16] = rng.chance(50) ? 3'd0 : 3'd5;
+          reseal(words_seen);
+          env.mem.load(base, words_seen);
+        end
+      endcase
+    end
+
+    // Triggers one period apart keep the phase from falling, so the pulses stay apart
+    begin
+      bit phase = 1'b0;
+      for (int k = 0; k < count; k++) begin
+        nbf_line ln = env.plan_trigger(w0, phase);
+        if (k > 0 && short_next[k-1]) ln.table_not_ready = 1'b1;
+        phase = spacing[k] == 1 ? phase | rng.range(0, 1) : rng.range(0, 1);
+        w0 += spacing[k];
+      end
+    end
+    env.evaluate();
+    check_cut_lines();
+    begin
+      int empty = 0;
+      int cut = 0;
+      int invalid = 0;
+      int clean = 0;
+      foreach (env.lines[j]) begin
+        if (env.lines[j].exp_flags[FlagEmpty]) empty++;
+        else if (!env.lines[j].valid) invalid++;
+        else if (env.lines[j].exp_flags[FlagAborted]) cut++;
+        else clean++;
+      end
+      nbf_log::info($sformatf(
+                    "random_errors: %0d empty, %0d invalid, %0d cut and %0d clean lines planned",
+                    empty,
+                    invalid,
+                    cut,
+                    clean
+                    ));
+      if (empty == 0 || invalid == 0 || cut == 0 || clean == 0)
+        nbf_log::error("random_errors: the plan misses a kind of line");
     end
     env.run();
     env.finish();
@@ -877,7 +1027,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     check_plan("empty_rejected", expected);
     env.run(1'b0);
     if (!env.model_only)
-      check_held("empty_rejected", table_addr(f, 3) + 32'(8 * (f.tables[3].word_count() - 1)), hold);
+      check_held("empty_rejected", table_addr(f, 3) + 32'(8 * (f.tables[3].word_count() - 1)),
+                 hold);
     env.finish();
   endtask
 
@@ -903,8 +1054,14 @@ class nbf_tests_errors extends nbf_tests_faults;
     void'(env.plan_trigger(w0 + 4 * period + 100, 1'b1));
     env.plan_write(w0 + 4 * period + 200, RegCtrl, 32'h5);
     env.evaluate();
-    expected = '{0, 16'(1 << FlagMissingTrigger), 16'(1 << FlagMissingTrigger),
-                 16'(1 << FlagMissingTrigger), 16'(1 << FlagMissingTrigger), 0};
+    expected = '{
+        0,
+        16'(1 << FlagMissingTrigger),
+        16'(1 << FlagMissingTrigger),
+        16'(1 << FlagMissingTrigger),
+        16'(1 << FlagMissingTrigger),
+        0
+    };
     check_plan("watchdog_midline", expected);
     if (env.lines[5].table_index != 5 || env.lines[0].len_eff != len)
       nbf_log::error("watchdog_midline: planned line 5");
@@ -965,10 +1122,14 @@ class nbf_tests_errors extends nbf_tests_faults;
         ready_seen = env.apb.vif.pready === 1'b1;
         if (env.apb.vif.psel !== 1'b1 || env.apb.vif.penable !== 1'b1 || env.apb.vif.pwrite !== 1'b1)
           nbf_log::error("apb: held write not in its access phase in the first cycle after reset");
-        if (env.mem.vif.rready !== 1'b1) nbf_log::error("rready low in the first cycle after reset");
-        if (env.mem.vif.arvalid !== 1'b0) nbf_log::error("arvalid high in the first cycle after reset");
-        if (env.sink.vif.tready !== 1'b1) nbf_log::error("sink not ready in the first cycle after reset");
-        if (env.sink.vif.tvalid !== 1'b0) nbf_log::error("tvalid high in the first cycle after reset");
+        if (env.mem.vif.rready !== 1'b1)
+          nbf_log::error("rready low in the first cycle after reset");
+        if (env.mem.vif.arvalid !== 1'b0)
+          nbf_log::error("arvalid high in the first cycle after reset");
+        if (env.sink.vif.tready !== 1'b1)
+          nbf_log::error("sink not ready in the first cycle after reset");
+        if (env.sink.vif.tvalid !== 1'b0)
+          nbf_log::error("tvalid high in the first cycle after reset");
         if (env.apb.vif.irq !== 1'b0) nbf_log::error("irq high in the first cycle after reset");
         env.trig.vif.trig = 1'b1;
         env.adc.vif.adc_valid = '1;
@@ -996,7 +1157,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     wait_cycles(300);
     idle_stop = 1'b1;
     wait_cycles(1);
-    if (stale_beats != 0) nbf_log::error($sformatf("%0d stream beats after the reset", stale_beats));
+    if (stale_beats != 0)
+      nbf_log::error($sformatf("%0d stream beats after the reset", stale_beats));
     if (early_reads != 0) nbf_log::error("read issued after the reset before a commit");
 
     env.mem.latency = 64;
