@@ -1041,7 +1041,8 @@ class nbf_tests_errors extends nbf_tests_faults;
     nbf_frame f;
     if (!require(16, 2)) return;
     f = new_frame(1, 1'b0, 0, 16, len);
-    for (int k = 0; k < 7; k++) f.tables.push_back(random_table(f, 8));
+    // Table 2 is large, so its fetch is far from done when its line is retired
+    for (int k = 0; k < 7; k++) f.tables.push_back(random_table(f, k == 2 ? 260 : 8));
     env.watchdog = period;
     setup(f, w0 + 4 * period + 2 * len + 2000, 1'b0);
     env.stim.fill_noise(rng, 6000);
@@ -1065,7 +1066,10 @@ class nbf_tests_errors extends nbf_tests_faults;
     check_plan("watchdog_midline", expected);
     if (env.lines[5].table_index != 5 || env.lines[0].len_eff != len)
       nbf_log::error("watchdog_midline: planned line 5");
-    env.run();
+    env.run(1'b0);
+    if (!env.model_only)
+      check_fetch_stopped("watchdog_midline", table_addr(f, 2), f.tables[2].word_count(),
+                          index_cycle(w0 + 2 * period + 4) + 16);
     env.finish();
   endtask
 
