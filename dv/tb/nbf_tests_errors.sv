@@ -23,6 +23,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "empty_rejected": empty_rejected();
       "abort_edges": abort_edges();
       "random_errors": random_errors();
+      "axi_large": axi_large();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -517,6 +518,36 @@ class nbf_tests_errors extends nbf_tests_faults;
       if (!env.mem.ar_at.exists(g.base) || !env.mem.ar_at.exists(g.base + 32'h10))
         nbf_log::error("table_axi_bursts: the unaligned table did not start with a short burst");
     end
+    env.finish();
+  endtask
+
+  // Error responses deep in tables of 512 segments, fetched while the previous line runs
+  task axi_large();
+    int len = 1200;
+    int spacing = 1500;
+    int at[2];
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 5; k++) f.tables.push_back(random_table(f, 512, 1500, 6000, 40));
+    setup(f, first_trigger(f.tables[0]) + 5 * spacing + 1500);
+    env.stim.fill_noise(rng, 6000);
+
+    // The CRC word in the last burst, then a beat in a middle burst
+    at[0] = f.tables[0].word_count() - 1;
+    at[1] = f.tables[2].word_count() / 2 + 3;
+    env.mem.resp_map[table_addr(f, 0)+32'(8*at[0])] = 2'b11;
+    env.mem.resp_map[table_addr(f, 2)+32'(8*at[1])] = 2'b10;
+    for (int k = 0; k < 4; k++) begin
+      void'(env.plan_trigger(first_trigger(f.tables[0]) + k * spacing, k == 1));
+      expected.push_back(k % 2 == 0 ? 16'(1 << FlagTableAxi) : 16'd0);
+    end
+    env.evaluate();
+    check_plan("axi_large", expected);
+    if (f.tables[0].word_count() != 2 + 2 * (16 + 128 + 1024))
+      nbf_log::error("axi_large: table size");
+    env.run();
     env.finish();
   endtask
 
