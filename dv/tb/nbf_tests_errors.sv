@@ -445,7 +445,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     nbf_frame g;
     if (!require(16, 2)) return;
 
-    // Aligned tables: bursts of words 0-63, 64-127, 128-191 and 192-255 before the header is known
+    // Aligned tables are read as words 0-63, 64-127, 128-191 and 192-255 before the header is known
     f = new_frame(1, 1'b0, 0, 16, len);
     f.base = f.base & ~32'h1FF;
     f.stride = 32'h800;
@@ -848,11 +848,11 @@ class nbf_tests_errors extends nbf_tests_faults;
     setup(f, w[4] + len + int'(Lag) + 700);
     env.stim.fill_noise(rng, 6000);
 
-    // Between the windows of lines 0 and 1: half the channels misaligned, half stuck
+    // Half the channels misaligned and half stuck between the windows of lines 0 and 1
     for (int c = 0; c < 32; c++) env.stim.set_valid(c, 860, 865, ValidMissing);
     for (int c = 32; c < 64; c++) env.stim.set_stuck(c, 850, 890, 100 + c);
 
-    // Between lines 1 and 2: 20 channels
+    // Twenty channels faulted between lines 1 and 2
     while (partial.size() < 20) begin
       int c = rng.range(0, 63);
       if (!partial_mask[c]) begin
@@ -865,7 +865,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       else env.stim.set_stuck(partial[k], 1710, 1760, -3000 + k);
     end
 
-    // Between lines 3 and 4: a clip at full scale five times longer than the stuck run
+    // A full-scale clip five times the stuck run, between lines 3 and 4
     env.stim.set_stuck(5, 3510, 3660, 8191);
     foreach (w[k]) void'(env.plan_trigger(w[k], k % 2 == 1));
     env.evaluate();
