@@ -24,6 +24,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "abort_edges": abort_edges();
       "random_errors": random_errors();
       "axi_large": axi_large();
+      "rejected_prefetch": rejected_prefetch();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -1023,6 +1024,50 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.run(1'b0);
     if (!env.model_only)
       check_held("abort_edges", table_addr(f, 9) + 32'(8 * (f.tables[9].word_count() - 1)), hold);
+    env.finish();
+  endtask
+
+  // A table rejected before its line is triggered starts the next fetch at once
+  task rejected_prefetch();
+    int len = 300;
+    int w[4] = '{40, 1000, 1200, 1800};
+    longint rejected_at;
+    longint request;
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 5; k++) f.tables.push_back(random_table(f, k == 2 ? 400 : 8));
+    setup(f, w[3] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 6000);
+
+    // Table 1 fails on its header soon after line 0's swap, long before line 1's trigger.
+    // Table 2 has 1,834 words and needs about 950 periods, so line 2 is valid only if its
+    // fetch starts well before line 1's trigger.
+    env.mem.resp_map[table_addr(f, 1)] = 2'b11;
+    foreach (w[k]) void'(env.plan_trigger(w[k]));
+    env.evaluate();
+    expected = '{0, 16'(1 << FlagTableAxi), 0, 0};
+    check_plan("rejected_prefetch", expected);
+    env.run(1'b0);
+    if (!env.model_only) begin
+      rejected_at = env.mem.delivered_at.exists(table_addr(f, 1)) ?
+          env.mem.delivered_at[table_addr(f, 1)] : -1;
+      request = env.mem.ar_at.exists(table_addr(f, 2)) ? env.mem.ar_at[table_addr(f, 2)] : -1;
+      nbf_log::info($sformatf(
+                    "rejected_prefetch: table 1 rejected at index %0d, table 2 requested at index %0d, line 1 triggered at %0d",
+                    (rejected_at - env.adc.base) / 2,
+                    (request - env.adc.base) / 2,
+                    w[1]
+                    ));
+      if (rejected_at < 0 || request < rejected_at
+          || request > rejected_at + 2 * longint'(env.mem.latency) + 16)
+        nbf_log::error($sformatf(
+                       "rejected_prefetch: table 2 requested at cycle %0d, table 1 rejected at cycle %0d",
+                       request,
+                       rejected_at
+                       ));
+    end
     env.finish();
   endtask
 
