@@ -1353,6 +1353,10 @@ class nbf_tests;
     if (!require(16, 2)) return;
     f = new_frame(1, 1'b0, 0, NCH, len);
     for (int k = 0; k < count; k++) f.tables.push_back(random_table(f, 8));
+
+    // Tables 2 KB apart, so that the bursts issued before a header arrives never read the held
+    // word of the next table and release it early
+    f.stride = 32'h800;
     env.mem.latency = 24;
     setup(f, 5 * (Lag + 200) + 1200);
     env.stim.fill_noise(rng, 6000);
