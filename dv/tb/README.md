@@ -20,6 +20,13 @@ scoreboard then compares what comes out of the stream.
 | `nbf_scoreboard` | bit-exact data beats of clean lines, flags of every line, line order and the end-of-line bound |
 | `nbf_tau_monitor` | lane delays of `u_delay_gen.lane_tau_o` against the model during every compute period |
 
+A hold in `nbf_axi_mem` applies to every read of its address. A fetch issues
+up to four 64-beat bursts before its header arrives, which read up to 2 KB past
+the table's base, so a table whose word is held must be placed at least 2 KB
+after the table fetched before it. Otherwise that earlier fetch reads the held
+word first, the in-order memory stalls on it, and the table's own word arrives
+late.
+
 The interfaces in `nbf_tb_if.sv` carry the AXI, stream and APB protocol
 assertions. The delay monitor cannot see where the block's own sample periods
 start, so it accepts any fixed offset from 0 to 7 cycles that matches the
