@@ -59,6 +59,11 @@ delays:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
+# Line, branch and cover-point coverage over the top-level test list
+.PHONY: coverage
+coverage:
+	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
+
 # Planted test bugs of the units listed in dv/mutants/in_ci.txt
 .PHONY: mutants
 mutants:

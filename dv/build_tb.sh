@@ -13,7 +13,10 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1
   --output-split 20000 --timescale 1ns/1ps +incdir+dv/tb)
 
+# Extra options from the caller, for example the coverage build
+read -r -a extra <<<"${NBF_TB_VFLAGS:-}"
+
 mkdir -p "$out/$cfg"
-verilator "${vflags[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
+verilator "${vflags[@]}" "${extra[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
   -DNBF_TB_NCH="$nch" -DNBF_TB_NBEAM="$nbeam" -Mdir "$out/$cfg" -o Vnbf_tb \
   >"$out/$cfg/build.log" 2>&1 || { tail -40 "$out/$cfg/build.log"; exit 1; }

@@ -30,6 +30,9 @@ run_one() {
     esac
   done
   local log="$out/logs/${name}_${seed}.log"
+  if [[ -n ${COVERAGE_DIR:-} ]]; then
+    args+=("+verilator+coverage+file+$COVERAGE_DIR/${cfg}_${name}_${seed}.dat")
+  fi
   local start=$SECONDS rc=0
   (cd "$out/logs" && "../$cfg/Vnbf_tb" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$log" 2>&1 || rc=$?
