@@ -69,6 +69,14 @@ module nbf_tb;
       .m_axis_tlast_o (axis.tlast)
   );
 
+  nbf_cover u_cover (
+      .clk (clk),
+      .adc (adc),
+      .apb (apb),
+      .axi (axi),
+      .axis(axis)
+  );
+
   // Lane delays of the delay generator
   assign probe.lane_tau = dut.u_delay_gen.lane_tau_o;
 
@@ -97,6 +105,7 @@ module nbf_tb;
     nbf_log::test = test;
     nbf_log::seed = seed;
     env = new(ctl, adc, apb, axi, axis, probe, test, seed);
+    u_cover.env = env;
     if (!$value$plusargs("MODEL_ONLY=%d", env.model_only)) env.model_only = 1'b0;
     if (env.model_only && test != "case") void'($value$plusargs("OUT=%s", env.out_file));
     $display("Running %s seed %0d with %0d channels and %0d beams", test, seed, TbNch, TbNbeam);

@@ -98,6 +98,71 @@ where the test does not need the full array.
 | `reset_midstream` | a reset while the sink stalls a full output FIFO leaves no stale beat, and the restarted lines are clean |
 | `reset_first_cycle` | a write held across the release completes in the first cycle after reset, a read follows with no wait state, and a trigger and all-valid ADC words in that cycle are ignored (line numbers restart at 0) |
 
+## Cover points
+
+`nbf_cover` watches the ports and the model's plan and raises one cover
+property per point of the test plan. Verilator writes the hits to the coverage
+data file, which `make coverage` reads (see below). Settings and delay shapes
+count only on a clean line, that is a line the plan calls valid that ended
+with no flag and delivered every beat, so a hit means the case ran and was
+checked bit-exact. Plan indices are the sample periods of the ADC driver.
+
+| Cover points | Hit when |
+| --- | --- |
+| `C_Beams1`, `C_Beams2`, `C_Beams4` | a clean line in 1, 2 or 4 beam mode |
+| `C_FullTable`, `C_HalfTable`, `C_HalfBeams1`, `C_HalfMirrorBeams` | a clean line with a full table, a half table, a half table of one beam, a half table of 2 or 4 beams |
+| `C_Width16First0`, `C_Width16FirstLow`, `C_Width16FirstHigh` | a clean line with a 16-channel aperture at first channel 0, 1 to 31, 32 or above |
+| `C_WidthBetweenFirst0`, `C_WidthBetweenFirstOther`, `C_Width64` | a clean line with an aperture of 17 to 63 channels at first channel 0 or above 0, and of 64 channels |
+| `C_Length1`, `C_LengthShort`, `C_LengthLong`, `C_LengthMax` | a clean line of 1, 2 to 64, 1,024 to 16,383 and 16,384 samples |
+| `C_Flag...` (13 points) | an end-of-line beat with that line flag |
+| `C_BeatSat`, `C_BeatNoch` | a data beat with `SAT` or `NOCH` in `tuser` |
+| `C_Irq...` (7 points), `C_IrqPin` | an APB read of `IRQ_STATUS` that returns that bit set, and `irq_o` high |
+| `C_ConsecutiveBoundaries` | a clean line with boundaries on outputs n and n+1 of one beam, both inside the line and both with a nonzero code |
+| `C_CoarseStepAtPhaseWrap` | a clean line in which a lane delay changes its coarse part and wraps its phase on the same output |
+| `C_SteeredOuterGrow` | a clean line whose aperture ends start from different delays and both grow along the line |
+| `C_AllChannelsExcluded` | a 64-channel line with every channel disabled or excluded that ends with `NO_CHANNELS` |
+| `C_TriggerDuringCrc` | an empty line whose table's CRC word arrived within two periods of its trigger, followed one period later by a clean line |
+| `C_CrcBeforeSwapClean`, `C_CrcAfterSwapNotReady` | a line's CRC word arrives in the 8 periods before its swap and the line is clean, or after its swap and before its first output and the line is `TABLE_NOT_READY` |
+| `C_LateFirstTrigger` | the first line after a commit comes 4,000 or more periods after it and is clean |
+| `C_StatusQueueMerge` | 9 or more end-of-line beats on consecutive cycles right after a stall of 64 cycles or more, which the 8-entry status queue can only give through its merge counter |
+| `C_NoChannelStarted` | a clean line in which no channel has started at output 0 |
+| `C_LargestTableUnaligned` | a clean line whose table of 4,866 words or more starts off a 512-byte boundary |
+| `C_CancelledFetch`, `C_CancelNextTableKept` | a `TABLE_NOT_READY` line whose CRC word never arrived by its trigger is followed by a clean line, and that line's table was requested before the cancelled line's swap |
+| `C_OutputSatNoWrap` | a `SAT` data beat with a beam at 0x7FFF or 0x8000 |
+| `C_MidLineMisalign` | a `CHANNEL_FAULT` line with a planned valid fault on an aperture channel after its swap |
+| `C_LongClip` | a `CHANNEL_SAT` line without `CHANNEL_FAULT` in which an aperture channel clipped for longer than `STUCK_RUN` |
+| `C_CommitBetweenLines` | a commit while a valid line runs, and the next line is clean with the table at the new `FRAME_BASE`, requested after the commit |
+| `C_TriggerPhase1` | a clean line triggered in phase 1 of its period |
+| `C_TruncatedNoBeat` | a valid line ends `TRUNCATED` with no beat delivered |
+| `C_SwDisabledGain` | a clean line with aperture channels disabled in `CH_ENABLE` |
+| `C_LockMajority` | a clean line that excludes a channel which was off phase when the block locked |
+
+The design review cases map to these points as follows: `crc_timing` to
+`C_CrcBeforeSwapClean` and `C_CrcAfterSwapNotReady`, `late_trigger` to
+`C_LateFirstTrigger`, `trigger_during_crc` to `C_TriggerDuringCrc`,
+`long_stall` to `C_StatusQueueMerge`, `dynamic_aperture` to
+`C_NoChannelStarted` and `C_AllChannelsExcluded`, `half_full` to
+`C_HalfMirrorBeams`, `boundary_runs` to `C_ConsecutiveBoundaries`,
+`fetch_time` to `C_LargestTableUnaligned`, `cancel_at_trigger` to
+`C_CancelledFetch` and `C_CancelNextTableKept`, `coherent_sat` to
+`C_OutputSatNoWrap`, `adc_faults` to `C_MidLineMisalign` and `C_LongClip`,
+`commit_between_lines` to `C_CommitBetweenLines`, `trigger_phase` to
+`C_TriggerPhase1`, `stall_release` to `C_TruncatedNoBeat`, `sw_disable_gain`
+to `C_SwDisabledGain` and `lock_majority` to `C_LockMajority`. The accuracy
+case is a property of the table format and is measured by `make accuracy`, not
+by a cover point.
+
+## Coverage
+
+`make coverage` builds both sizes with `--coverage-line --coverage-user`, runs
+`dv/tests/top_tests.txt` and merges the data files with `verilator_coverage`.
+`dv/coverage/check.py` then counts the line and branch points of `rtl/`,
+summed over instances, and fails when either is under 90 %, when a cover point
+is missed without a waiver, when a data file is missing or when a line of the
+data cannot be parsed. Exclusions and cover-point waivers are kept, each with
+its reason, in `dv/coverage/exclusions.txt`. The annotated sources are written
+to `build/coverage/annotate`.
+
 ## Shared cases
 
 `+TEST=case +CASE=dir +OUT=file` runs a case directory in the format agreed
