@@ -252,6 +252,11 @@ module nbf_sample_mem
       /* verilator lint_on SYNCASYNCNET */
 `endif
     end
+
+    // The pair write owns port A in its cycle
+    /* verilator lint_off SYNCASYNCNET */
+    `NBF_ASSERT(A_PairWriteOnPortA, wr_en_q |-> a_en && a_addr == wr_pair_q[PairAddrW-1:0])
+    /* verilator lint_on SYNCASYNCNET */
   end
 
   if (NBEAM != 2 && NBEAM != 4) begin : g_bad_beams
@@ -265,6 +270,8 @@ module nbf_sample_mem
   `NBF_ASSERT(A_SampleInPhase0, smp_valid_i |-> !phase_i)
   `NBF_ASSERT(A_SampleIndex, smp_valid_i |-> smp_idx_i == period_i - WidxW'(1))
   `NBF_ASSERT(A_WriteInOwnSlot, wr_en_q |-> phase_i && !period_i[0])
+  `NBF_ASSERT(A_PairWritten, odd_valid |=> wr_en_q && wr_pair_q == $past(smp_idx_i[WidxW-1:1]))
+  `NBF_ASSERT(A_WriteOnlyForPair, wr_en_q |-> $past(odd_valid))
   `NBF_ASSERT(A_WriteSlotHasNoRead, wr_en_q |-> grant_a_q == '0)
   `NBF_ASSERT(A_GrantsOneHot, $onehot0(grant_a_q) && $onehot0(grant_b_q))
   `NBF_ASSERT(A_GrantsDisjoint, (grant_a_q & grant_b_q) == '0)
