@@ -294,9 +294,12 @@ module nbf_cover
       if (arrival_in(crc_addr(prev), prev.w0 - 2, prev.w0 + 2) >= 0) mark(CpTriggerDuringCrc);
     end
 
-    // This line is clean after the line before lost its fetch at its trigger
+    // This line is clean after the line before lost its fetch at its trigger. A
+    // CRC word that arrives late, up to the first output, is a late table and
+    // not a cancel.
     if (clean && prev != null && prev.table_not_ready && !prev.empty &&
-        arrival_in(crc_addr(prev), prev.w0 - int'(Lag), prev.w0 + 16) < 0) begin
+        ln.table_addr != prev.table_addr &&
+        arrival_in(crc_addr(prev), prev.w0 - int'(Lag), prev.w0 + int'(Lag)) < 0) begin
       mark(CpCancelledFetch);
       if (requested_in(ln.table_addr, prev.w0, prev.w0 + int'(Lag) - int'(Gap)))
         mark(CpCancelNextTableKept);
