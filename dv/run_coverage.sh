@@ -13,7 +13,9 @@ rm -rf "$out/data" "$out/merged.dat" "$out/annotate"
 mkdir -p "$out/data"
 
 # Tests
-export NBF_TB_VFLAGS="--coverage-line --coverage-user $PWD/dv/coverage/coverage.vlt"
+# The coverage build is large and each test is short, so it is compiled
+# without optimization to save build time.
+export NBF_TB_VFLAGS="--coverage-line --coverage-user -CFLAGS -O0 $PWD/dv/coverage/coverage.vlt"
 export COVERAGE_DIR="$out/data"
 dv/run_top.sh "$out/top" "$list" || { echo "coverage: a test failed"; exit 1; }
 

@@ -78,6 +78,8 @@ module nbf_cover
     NumPoints
   } point_e;
 
+  `define NBF_TB_COVER(name) C_``name: cover property (@(posedge clk) hit_q[Cp``name]);
+
   localparam int LargestTable = 4866;
   localparam int LateTrigger = 4000;
   localparam int MergeBurst = 9;
@@ -123,6 +125,10 @@ module nbf_cover
       if (arrivals[addr][k] >= lo && arrivals[addr][k] <= hi) return arrivals[addr][k];
     end
     return -1;
+  endfunction
+
+  function automatic bit arrived_near(bit [31:0] addr, int index, int span);
+    return arrival_in(addr, index - span, index + span) >= 0;
   endfunction
 
   function automatic bit requested_in(bit [31:0] addr, int lo, int hi);
@@ -216,9 +222,13 @@ module nbf_cover
       end
 
       // Steered means the two ends of the aperture start from different delays
-      if (tau_at(ln, b, ln.first, 0) != tau_at(ln, b, last, 0) && ln.len_eff > 1) begin
-        if (tau_at(ln, b, ln.first, ln.len_eff - 1) > tau_at(ln, b, ln.first, 0) &&
-            tau_at(ln, b, last, ln.len_eff - 1) > tau_at(ln, b, last, 0))
+      begin
+        int end_n = ln.len_eff - 1;
+        int low_start = tau_at(ln, b, ln.first, 0);
+        int high_start = tau_at(ln, b, last, 0);
+        int low_end = tau_at(ln, b, ln.first, end_n);
+        int high_end = tau_at(ln, b, last, end_n);
+        if (low_start != high_start && low_end > low_start && high_end > high_start)
           mark(CpSteeredOuterGrow);
       end
     end
@@ -249,6 +259,7 @@ module nbf_cover
     nbf_line prev = j > 0 ? env.sb.lines[j-1] : null;
     int swap = ln.w0 + int'(Lag) - int'(Gap);
     bit clean = is_clean(ln, flags, delivered);
+    bit prev_crc_seen = prev != null && arrived_near(crc_addr(prev), prev.w0, Lag);
 
     if (clean) begin
       cover_settings(ln);
@@ -277,17 +288,18 @@ module nbf_cover
       if (arrival_in(crc_addr(ln), swap, ln.w0 + int'(Lag)) >= 0) mark(CpCrcAfterSwapNotReady);
     end
 
-    if (flags[FlagNoChannels] && NCH == 64 && ln.width == 64 &&
-        (ln.ch_enable & ~ln.excluded) == '0)
+    if (flags[FlagNoChannels] && NCH == 64 && ln.width == 64 && (ln.ch_enable & ~ln.excluded) == 0)
       mark(CpAllChannelsExcluded);
 
     if (flags[FlagTruncated] && delivered == 0 && ln.valid) mark(CpTruncatedNoBeat);
 
     // The line before this one ran when a commit came, and this one took the new frame
-    if (clean && prev != null && prev.valid && commit_index > prev.w0 &&
-        commit_index < prev.window_end && ln.w0 > commit_index &&
-        ln.table_addr == committed_base && requested_in(ln.table_addr, commit_index, swap))
-      mark(CpCommitBetweenLines);
+    if (clean && prev != null && prev.valid) begin
+      bit during = commit_index > prev.w0 && commit_index < prev.window_end;
+      bit new_table = ln.table_addr == committed_base;
+      bit fetched = requested_in(ln.table_addr, commit_index, swap);
+      if (during && ln.w0 > commit_index && new_table && fetched) mark(CpCommitBetweenLines);
+    end
 
     // The line before was empty and cut in the CRC check of its own table
     if (clean && prev != null && prev.empty && ln.w0 == prev.w0 + 1) begin
@@ -298,8 +310,7 @@ module nbf_cover
     // CRC word that arrives late, up to the first output, is a late table and
     // not a cancel.
     if (clean && prev != null && prev.table_not_ready && !prev.empty &&
-        ln.table_addr != prev.table_addr &&
-        arrival_in(crc_addr(prev), prev.w0 - int'(Lag), prev.w0 + int'(Lag)) < 0) begin
+        ln.table_addr != prev.table_addr && !prev_crc_seen) begin
       mark(CpCancelledFetch);
       if (requested_in(ln.table_addr, prev.w0, prev.w0 + int'(Lag) - int'(Gap)))
         mark(CpCancelNextTableKept);
@@ -358,7 +369,7 @@ module nbf_cover
       if (apb.paddr == RegFrameBase) frame_base = apb.pwdata;
       if (apb.paddr == RegCtrl && apb.pwdata[1]) begin
         committed_base = frame_base;
-        commit_index = now() < 0 ? 0 : now();
+        commit_index   = now() < 0 ? 0 : now();
       end
     end else begin
       if (apb.paddr == RegIrqStatus) begin
@@ -416,66 +427,67 @@ module nbf_cover
     hit_q <= hit_d;
   end
 
-  C_Beams1: cover property (@(posedge clk) hit_q[CpBeams1]);
-  C_Beams2: cover property (@(posedge clk) hit_q[CpBeams2]);
-  C_Beams4: cover property (@(posedge clk) hit_q[CpBeams4]);
-  C_FullTable: cover property (@(posedge clk) hit_q[CpFullTable]);
-  C_HalfTable: cover property (@(posedge clk) hit_q[CpHalfTable]);
-  C_HalfBeams1: cover property (@(posedge clk) hit_q[CpHalfBeams1]);
-  C_HalfMirrorBeams: cover property (@(posedge clk) hit_q[CpHalfMirrorBeams]);
-  C_Width16First0: cover property (@(posedge clk) hit_q[CpWidth16First0]);
-  C_Width16FirstLow: cover property (@(posedge clk) hit_q[CpWidth16FirstLow]);
-  C_Width16FirstHigh: cover property (@(posedge clk) hit_q[CpWidth16FirstHigh]);
-  C_WidthBetweenFirst0: cover property (@(posedge clk) hit_q[CpWidthBetweenFirst0]);
-  C_WidthBetweenFirstOther: cover property (@(posedge clk) hit_q[CpWidthBetweenFirstOther]);
-  C_Width64: cover property (@(posedge clk) hit_q[CpWidth64]);
-  C_Length1: cover property (@(posedge clk) hit_q[CpLength1]);
-  C_LengthShort: cover property (@(posedge clk) hit_q[CpLengthShort]);
-  C_LengthLong: cover property (@(posedge clk) hit_q[CpLengthLong]);
-  C_LengthMax: cover property (@(posedge clk) hit_q[CpLengthMax]);
-  C_FlagTableCrc: cover property (@(posedge clk) hit_q[CpFlagTableCrc]);
-  C_FlagTableAxi: cover property (@(posedge clk) hit_q[CpFlagTableAxi]);
-  C_FlagTableFormat: cover property (@(posedge clk) hit_q[CpFlagTableFormat]);
-  C_FlagNotReady: cover property (@(posedge clk) hit_q[CpFlagNotReady]);
-  C_FlagMissingTrigger: cover property (@(posedge clk) hit_q[CpFlagMissingTrigger]);
-  C_FlagAborted: cover property (@(posedge clk) hit_q[CpFlagAborted]);
-  C_FlagEmpty: cover property (@(posedge clk) hit_q[CpFlagEmpty]);
-  C_FlagTruncated: cover property (@(posedge clk) hit_q[CpFlagTruncated]);
-  C_FlagDelayClamped: cover property (@(posedge clk) hit_q[CpFlagDelayClamped]);
-  C_FlagOutputSat: cover property (@(posedge clk) hit_q[CpFlagOutputSat]);
-  C_FlagNoChannels: cover property (@(posedge clk) hit_q[CpFlagNoChannels]);
-  C_FlagChannelSat: cover property (@(posedge clk) hit_q[CpFlagChannelSat]);
-  C_FlagChannelFault: cover property (@(posedge clk) hit_q[CpFlagChannelFault]);
-  C_BeatSat: cover property (@(posedge clk) hit_q[CpBeatSat]);
-  C_BeatNoch: cover property (@(posedge clk) hit_q[CpBeatNoch]);
-  C_IrqLineDone: cover property (@(posedge clk) hit_q[CpIrqLineDone]);
-  C_IrqLineDamaged: cover property (@(posedge clk) hit_q[CpIrqLineDamaged]);
-  C_IrqTableError: cover property (@(posedge clk) hit_q[CpIrqTableError]);
-  C_IrqMissingTrigger: cover property (@(posedge clk) hit_q[CpIrqMissingTrigger]);
-  C_IrqTruncated: cover property (@(posedge clk) hit_q[CpIrqTruncated]);
-  C_IrqLogOverflow: cover property (@(posedge clk) hit_q[CpIrqLogOverflow]);
-  C_IrqCounterSat: cover property (@(posedge clk) hit_q[CpIrqCounterSat]);
-  C_IrqPin: cover property (@(posedge clk) hit_q[CpIrqPin]);
-  C_ConsecutiveBoundaries: cover property (@(posedge clk) hit_q[CpConsecutiveBoundaries]);
-  C_CoarseStepAtPhaseWrap: cover property (@(posedge clk) hit_q[CpCoarseStepAtPhaseWrap]);
-  C_TriggerDuringCrc: cover property (@(posedge clk) hit_q[CpTriggerDuringCrc]);
-  C_AllChannelsExcluded: cover property (@(posedge clk) hit_q[CpAllChannelsExcluded]);
-  C_SteeredOuterGrow: cover property (@(posedge clk) hit_q[CpSteeredOuterGrow]);
-  C_CrcBeforeSwapClean: cover property (@(posedge clk) hit_q[CpCrcBeforeSwapClean]);
-  C_CrcAfterSwapNotReady: cover property (@(posedge clk) hit_q[CpCrcAfterSwapNotReady]);
-  C_LateFirstTrigger: cover property (@(posedge clk) hit_q[CpLateFirstTrigger]);
-  C_StatusQueueMerge: cover property (@(posedge clk) hit_q[CpStatusQueueMerge]);
-  C_NoChannelStarted: cover property (@(posedge clk) hit_q[CpNoChannelStarted]);
-  C_LargestTableUnaligned: cover property (@(posedge clk) hit_q[CpLargestTableUnaligned]);
-  C_CancelledFetch: cover property (@(posedge clk) hit_q[CpCancelledFetch]);
-  C_CancelNextTableKept: cover property (@(posedge clk) hit_q[CpCancelNextTableKept]);
-  C_OutputSatNoWrap: cover property (@(posedge clk) hit_q[CpOutputSatNoWrap]);
-  C_MidLineMisalign: cover property (@(posedge clk) hit_q[CpMidLineMisalign]);
-  C_LongClip: cover property (@(posedge clk) hit_q[CpLongClip]);
-  C_CommitBetweenLines: cover property (@(posedge clk) hit_q[CpCommitBetweenLines]);
-  C_TriggerPhase1: cover property (@(posedge clk) hit_q[CpTriggerPhase1]);
-  C_TruncatedNoBeat: cover property (@(posedge clk) hit_q[CpTruncatedNoBeat]);
-  C_SwDisabledGain: cover property (@(posedge clk) hit_q[CpSwDisabledGain]);
-  C_LockMajority: cover property (@(posedge clk) hit_q[CpLockMajority]);
+  // One cover property per point
+  `NBF_TB_COVER(Beams1)
+  `NBF_TB_COVER(Beams2)
+  `NBF_TB_COVER(Beams4)
+  `NBF_TB_COVER(FullTable)
+  `NBF_TB_COVER(HalfTable)
+  `NBF_TB_COVER(HalfBeams1)
+  `NBF_TB_COVER(HalfMirrorBeams)
+  `NBF_TB_COVER(Width16First0)
+  `NBF_TB_COVER(Width16FirstLow)
+  `NBF_TB_COVER(Width16FirstHigh)
+  `NBF_TB_COVER(WidthBetweenFirst0)
+  `NBF_TB_COVER(WidthBetweenFirstOther)
+  `NBF_TB_COVER(Width64)
+  `NBF_TB_COVER(Length1)
+  `NBF_TB_COVER(LengthShort)
+  `NBF_TB_COVER(LengthLong)
+  `NBF_TB_COVER(LengthMax)
+  `NBF_TB_COVER(FlagTableCrc)
+  `NBF_TB_COVER(FlagTableAxi)
+  `NBF_TB_COVER(FlagTableFormat)
+  `NBF_TB_COVER(FlagNotReady)
+  `NBF_TB_COVER(FlagMissingTrigger)
+  `NBF_TB_COVER(FlagAborted)
+  `NBF_TB_COVER(FlagEmpty)
+  `NBF_TB_COVER(FlagTruncated)
+  `NBF_TB_COVER(FlagDelayClamped)
+  `NBF_TB_COVER(FlagOutputSat)
+  `NBF_TB_COVER(FlagNoChannels)
+  `NBF_TB_COVER(FlagChannelSat)
+  `NBF_TB_COVER(FlagChannelFault)
+  `NBF_TB_COVER(BeatSat)
+  `NBF_TB_COVER(BeatNoch)
+  `NBF_TB_COVER(IrqLineDone)
+  `NBF_TB_COVER(IrqLineDamaged)
+  `NBF_TB_COVER(IrqTableError)
+  `NBF_TB_COVER(IrqMissingTrigger)
+  `NBF_TB_COVER(IrqTruncated)
+  `NBF_TB_COVER(IrqLogOverflow)
+  `NBF_TB_COVER(IrqCounterSat)
+  `NBF_TB_COVER(IrqPin)
+  `NBF_TB_COVER(ConsecutiveBoundaries)
+  `NBF_TB_COVER(CoarseStepAtPhaseWrap)
+  `NBF_TB_COVER(TriggerDuringCrc)
+  `NBF_TB_COVER(AllChannelsExcluded)
+  `NBF_TB_COVER(SteeredOuterGrow)
+  `NBF_TB_COVER(CrcBeforeSwapClean)
+  `NBF_TB_COVER(CrcAfterSwapNotReady)
+  `NBF_TB_COVER(LateFirstTrigger)
+  `NBF_TB_COVER(StatusQueueMerge)
+  `NBF_TB_COVER(NoChannelStarted)
+  `NBF_TB_COVER(LargestTableUnaligned)
+  `NBF_TB_COVER(CancelledFetch)
+  `NBF_TB_COVER(CancelNextTableKept)
+  `NBF_TB_COVER(OutputSatNoWrap)
+  `NBF_TB_COVER(MidLineMisalign)
+  `NBF_TB_COVER(LongClip)
+  `NBF_TB_COVER(CommitBetweenLines)
+  `NBF_TB_COVER(TriggerPhase1)
+  `NBF_TB_COVER(TruncatedNoBeat)
+  `NBF_TB_COVER(SwDisabledGain)
+  `NBF_TB_COVER(LockMajority)
 
 endmodule
