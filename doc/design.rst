@@ -192,3 +192,65 @@ trigger makes empty is removed from the tail and counted in the
 entry is before it. Non-empty lines in flight are at most ``2 + (LAG + 10 -
 GAP) / (GAP + 1)``, which is 31, so the queue never overflows. Entries leave
 from the head, one per sample period, once they are done.
+
+Formal proofs
+-------------
+
+We prove at a small size the properties that simulation reaches least often.
+Each proof is one SymbiYosys file in ``dv/formal``, ``make formal`` runs them
+all, and every property of a proof is also a concurrent assertion in the RTL,
+so it is checked in Verilator in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 40 32
+
+   * - Proof
+     - Size
+     - Properties
+     - Method
+   * - ``sample_mem``
+     - 1 channel, 4 beams
+     - Every completed pair is written on port A in the cycle after its odd
+       sample, at its own ring slot and with its own two samples, and nothing
+       else is written (``A_PairWritten``, ``A_PairWriteOnPortA``,
+       ``A_WriteOnlyForPair``). A lane reads only pairs that are written and
+       not yet overwritten (``A_ReadWritten``, ``A_ReadNotOverwritten``).
+     - Bounded, 80 cycles from a full ring with no lane started.
+
+The sample memory proof runs under the specification's legal timing. The
+write index advances by one per period and starts 16 periods before it wraps.
+A line starts at any period at least two periods after the previous line's
+last output, each lane takes any delay from 0 to ``TAU_MAX`` at the start, and
+at every output the delay moves by at most 8 sixteenths (twice the largest unit) and
+stays in range. The step is derived from that delay, so the read position
+moves by 0, 1 or 2 samples. Lines can stop after any output, which also covers
+aborted lines. The proof starts with a ring that has been written for longer
+than it is deep and with no lane started, because reaching that state from
+reset takes over 500 periods. Lines that start before the ring is first full
+after a lock are therefore not covered by the proof, only by the simulation
+assertions. The SRAM contents stay out of the proof because none of the
+properties depends on them.
+
+The 80 cycles hold a whole first line of up to 24 outputs, which is three
+rotations of the 8-period slot pattern, or a short first line, the refill of
+its lookahead after it and the start and first outputs of a second line.
+Every start period, slot offset, delay and step sequence is free within those
+cycles. Longer lines are not covered by the proof. We argue that they add
+nothing new, because while a line runs a lane keeps a fixed distance to the
+write index. The harness asserts this along with the properties: the read
+pointer, lookahead count, pending reads, half-pair flag and window deficit of
+each lane always add up to the sample its window must reach, and that sample
+trails the write index by ``LAG - 3`` minus the coarse delay while the line
+runs. Within 6 idle periods after a line the lookahead is full and the window
+needs nothing, so an idle lane never reads.
+
+We also tried an unbounded proof by k-induction with these invariants. It did
+not finish within 40 minutes at depth 16 and was dropped. The proof also does
+not show that the window is full at every compute (``A_WindowFullAtCompute``),
+which did not close by induction at depth 20, so that property is checked only
+in simulation. The limit of 8 sixteenths per output matters here. When the
+harness allowed any step of 0 to 2 on every output, a bounded run found a
+compute with the window short. That is expected, because steps of 2 on
+consecutive outputs need 2 samples per period and each beam of a four-beam
+build gets 7 read slots in 4 pair periods, which is 1.75 samples per period.

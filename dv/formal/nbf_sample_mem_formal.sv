@@ -22,7 +22,7 @@ module nbf_sample_mem_formal
   localparam int unsigned StartToCompute = Lag - StartOffset;
   localparam int unsigned MaxDelta = 8;
   localparam int unsigned SteadyAge = Lag - 3;
-  localparam int unsigned FullAfter = 8;
+  localparam int unsigned FullAfter = 6;
   localparam int unsigned Lookahead = 4;
   localparam logic [4:0] IdleMax = 5'd31;
   localparam int unsigned MaxBehind = RingPairs - 2;
@@ -252,7 +252,7 @@ module nbf_sample_mem_formal
     end
   end
 
-  // Induction helpers. Each lane's target is the sample after the last tap
+  // Lane invariants. Each lane's target is the sample after the last tap
   // its window must hold once the steps so far are taken. The age of a lane,
   // period minus target plus coarse delay, is LAG - 3 during its line and
   // grows by one per idle period after it.
