@@ -51,7 +51,6 @@ module nbf_sample_mem_formal
   // Line sequence, decided at the end of each period
   line_state_e             state_q = LineIdle;
   logic                    start_q = 1'b0;
-  logic                    rested_q = 1'b1;
   logic        [      4:0] wait_q;
   logic        [      4:0] idle_q;
   logic        [WidxW-1:0] w0_q;
@@ -66,8 +65,7 @@ module nbf_sample_mem_formal
       end
       unique case (state_q)
         LineIdle: begin
-          rested_q <= 1'b1;
-          if (start_i && rested_q) begin
+          if (start_i) begin
             state_q <= LineWait;
             start_q <= 1'b1;
             wait_q  <= 5'(StartToCompute);
@@ -82,8 +80,7 @@ module nbf_sample_mem_formal
         end
         default: begin
           if (stop_i) begin
-            state_q  <= LineIdle;
-            rested_q <= 1'b0;
+            state_q <= LineIdle;
           end
         end
       endcase
