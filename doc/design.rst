@@ -198,8 +198,9 @@ Formal proofs
 
 We prove at a small size the properties that simulation reaches least often.
 Each proof is one SymbiYosys file in ``dv/formal``, ``make formal`` runs them
-all, and every property of a proof is also a concurrent assertion in the RTL,
-so it is checked in Verilator in every test.
+all, and the properties of a proof are also concurrent assertions in the RTL,
+so they are checked in Verilator in every test. The data check of the pair
+write is the one exception and lives in the harness only.
 
 .. list-table::
    :header-rows: 1
