@@ -64,6 +64,11 @@ formal:
 faults:
 	JOBS=$(JOBS) dv/run_faults.sh $(BUILD)/top dv/tests/fault_campaign.txt
 
+# Line, branch and cover-point coverage over the top-level test list
+.PHONY: coverage
+coverage:
+	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
+
 # Planted test bugs of the units listed in dv/mutants/in_ci.txt
 .PHONY: mutants
 mutants:
