@@ -19,6 +19,8 @@ rtl/nbf_interp_engine.sv
 rtl/nbf_interp.sv
 rtl/nbf_sum_tree.sv
 rtl/nbf_sum.sv
+rtl/nbf_line_trigger.sv
+rtl/nbf_line_records.sv
 rtl/nbf_line_timing.sv
 rtl/nbf_line_window.sv
 rtl/nbf_line_ctrl.sv

@@ -1,11 +1,12 @@
-// Line control: triggers, line queue, swap and compute timing, table fetch schedule
+// Line control: line queue, swap decisions and table fetch schedule
 //
-// Every counted trigger or watchdog retirement takes the next line number and
-// enters a 32-entry queue in trigger order. We swap each non-empty line at
-// w0 + LAG - GAP, compute it from w0 + LAG, and after its window has closed we
-// fold the channel masks into its flags and send its record from the queue
-// head in the next token. One table is fetched at a time, always for the oldest
-// line whose table is still open, and results are matched to lines by tag.
+// Every counted trigger takes the next line number and enters a 32-entry queue
+// in trigger order. Retired and empty lines are folded into the runs of the
+// entry before them, so only non-empty lines need entries of their own. We swap
+// each non-empty line at w0 + LAG - GAP, and after its window has closed we
+// fold the channel masks into its flags and hand it to the records. One table
+// is fetched at a time, always for the oldest line whose table is still open,
+// and results are matched to lines by tag.
 module nbf_line_ctrl
   import nbf_pkg::*;
 #(
@@ -68,7 +69,6 @@ module nbf_line_ctrl
   localparam int unsigned QueuePtrW = QueueIdxW + 1;
   localparam int unsigned AddrLsb = 3;
   localparam int unsigned RepW = 15;
-  localparam int unsigned WatchdogW = 24;
   localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
   localparam logic [RepW-1:0] RepMax = '1;
 
@@ -76,20 +76,11 @@ module nbf_line_ctrl
   typedef logic [QueueIdxW-1:0] queue_idx_t;
   typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
 
-  // What the record of an entry is made of
+  // What the records of an entry are made of: its own flags, then the retired run and the empty run
   typedef struct packed {
-    logic [RepW-1:0] rep_count;
-    logic rep_missing;
-    logic err_crc;
-    logic err_axi;
-    logic err_format;
-    logic not_ready;
-    logic missing;
-    logic aborted;
-    logic empty;
-    logic clamped;
-    logic channel_sat;
-    logic channel_fault;
+    logic [RepW-1:0] missing_run;
+    logic [RepW-1:0] empty_run;
+    line_flags_t flags;
   } entry_status_t;
 
   typedef struct packed {
@@ -115,26 +106,15 @@ module nbf_line_ctrl
     table_addr_t addr;
   } pending_t;
 
-  typedef struct packed {
-    logic [15:0] index;
-    table_addr_t addr;
-  } table_pos_t;
-
-  // Frame
-  logic frame_active_q, frame_active_d;
-  frame_t frame_q, frame_d;
-  logic [15:0] frame_last_q, frame_last_d;
-  table_pos_t table_q, table_d;
-  logic table_step_q, table_step_d;
-
-  // Triggers and watchdog
-  // The ingest registers the ADC words once, so the trigger is registered
-  // once too to keep it in the sample period of the words beside it
-  logic trig_q;
-  logic trig_prev_q;
-  logic trig_seen_q, trig_seen_d;
-  logic past_first_q;
-  logic [WatchdogW-1:0] watchdog_q, watchdog_d;
+  // Frame, triggers and watchdog
+  logic frame_active;
+  line_cfg_t frame_cfg;
+  line_cfg_t frame_cfg_next;
+  table_addr_t table_addr;
+  table_addr_t table_addr_next;
+  logic table_step;
+  logic table_take;
+  logic retire_room;
 
   // Line queue
   entry_t queue_q[LineQueueDepth];
@@ -145,7 +125,7 @@ module nbf_line_ctrl
   queue_ptr_t fetch_ptr_q, fetch_ptr_d;
   logic last_trig_valid_q, last_trig_valid_d;
   queue_ptr_t last_trig_ptr_q, last_trig_ptr_d;
-  logic [LineW-1:0] next_line_q, next_line_d;
+  logic [LineW-1:0] next_line;
 
   // Table fetch
   pending_t pend_q, pend_d;
@@ -160,14 +140,13 @@ module nbf_line_ctrl
   logic [LineW-1:0] tf_tag_q, tf_tag_d;
   logic tf_cancel_q, tf_cancel_d;
 
-  // Records and tokens
-  logic stage_valid_q, stage_valid_d;
-  status_rec_t stage_rec_q, stage_rec_d;
+  // Records
+  logic head_ready;
+  logic head_pop;
+  logic stage_valid;
+  status_rec_t stage_rec;
 
   // Cycle decisions
-  logic trig_rise;
-  logic trig_allowed;
-  logic trig_counted;
   logic trig_event;
   logic retire_event;
   logic swap_due;
@@ -195,21 +174,13 @@ module nbf_line_ctrl
   logic [LineW-1:0] cut_line;
   logic [WidxW-1:0] cut_w0;
   logic [LenW-1:0] cut_length;
-  logic [RepW-1:0] cut_rep_count;
+  logic cut_folded;
   logic cut_done;
   entry_t new_entry;
 
   // Timing and window close
   queue_idx_t run_slot;
   logic timing_busy;
-  logic close_req;
-  logic close_valid_line;
-  queue_idx_t close_slot;
-  logic [AgeW-1:0] close_age;
-  logic [5:0] close_first;
-  logic [6:0] close_width;
-  logic close_clamped;
-  logic [NCH-1:0] close_excluded;
   logic window_done;
   queue_idx_t window_slot;
   logic window_valid_line;
@@ -217,72 +188,32 @@ module nbf_line_ctrl
   logic window_channel_sat;
   logic window_channel_fault;
 
-  // Table j + 1 by accumulation, wrapping to the base after the last table
-  function automatic table_pos_t table_advance(input table_pos_t pos, input table_addr_t base,
-                                               input table_addr_t stride, input logic [15:0] last);
-    table_pos_t next;
-    if (pos.index == last) begin
-      next.index = '0;
-      next.addr  = base;
-    end else begin
-      next.index = pos.index + 1'b1;
-      next.addr  = pos.addr + stride;
-    end
-    return next;
-  endfunction
-
-  function automatic status_rec_t entry_record(input logic [LineW-1:0] line_no,
-                                               input entry_status_t status);
-    status_rec_t rec;
-    rec                       = '0;
-    rec.line_no               = line_no;
-    rec.flags.table_crc       = status.err_crc;
-    rec.flags.table_axi       = status.err_axi;
-    rec.flags.table_format    = status.err_format;
-    rec.flags.table_not_ready = status.not_ready;
-    rec.flags.missing_trigger = status.missing;
-    rec.flags.aborted         = status.aborted;
-    rec.flags.empty           = status.empty;
-    rec.flags.delay_clamped   = status.clamped;
-    rec.flags.channel_sat     = status.channel_sat;
-    rec.flags.channel_fault   = status.channel_fault;
-    rec.rep_count             = LineW'(status.rep_count);
-    if (status.rep_count != '0) begin
-      rec.rep_flags.missing_trigger = status.rep_missing;
-      rec.rep_flags.aborted         = !status.rep_missing;
-      rec.rep_flags.empty           = !status.rep_missing;
-    end
-    return rec;
-  endfunction
-
-  assign trig_rise     = trig_q && !trig_prev_q;
-  assign trig_allowed  = enable_i && locked_i && ((period_i != '0) || past_first_q);
-  assign trig_counted  = trig_rise && trig_allowed && frame_active_q;
-  assign queue_count   = tail_q - head_q;
-  assign head_idx      = head_q[QueueIdxW-1:0];
-  assign tail_idx      = tail_q[QueueIdxW-1:0];
+  assign queue_count = tail_q - head_q;
+  assign head_idx = head_q[QueueIdxW-1:0];
+  assign tail_idx = tail_q[QueueIdxW-1:0];
   assign tail_last_idx = tail_idx - 1'b1;
   assign tail_prev_idx = tail_idx - QueueIdxW'(2);
-  assign swap_idx      = swap_ptr_q[QueueIdxW-1:0];
-  assign fetch_idx     = fetch_ptr_q[QueueIdxW-1:0];
-  assign cut_idx       = last_trig_ptr_q[QueueIdxW-1:0];
-  assign swap_line     = queue_q[swap_idx].line_no;
-  assign swap_w0       = queue_q[swap_idx].w0;
-  assign swap_pending  = queue_q[swap_idx].swap_pending;
-  assign cut_line      = queue_q[cut_idx].line_no;
-  assign cut_w0        = queue_q[cut_idx].w0;
-  assign cut_length    = queue_q[cut_idx].cfg.length;
-  assign cut_rep_count = queue_q[cut_idx].status.rep_count;
-  assign cut_done      = queue_q[cut_idx].done;
+  assign swap_idx = swap_ptr_q[QueueIdxW-1:0];
+  assign fetch_idx = fetch_ptr_q[QueueIdxW-1:0];
+  assign cut_idx = last_trig_ptr_q[QueueIdxW-1:0];
+  assign swap_line = queue_q[swap_idx].line_no;
+  assign swap_w0 = queue_q[swap_idx].w0;
+  assign swap_pending = queue_q[swap_idx].swap_pending;
+  assign cut_line = queue_q[cut_idx].line_no;
+  assign cut_w0 = queue_q[cut_idx].w0;
+  assign cut_length = queue_q[cut_idx].cfg.length;
+  assign cut_done = queue_q[cut_idx].done;
+
+  // The newest line has no runs until a retirement or a later empty line joins it
+  assign cut_folded = |{queue_q[cut_idx].status.missing_run, queue_q[cut_idx].status.empty_run};
+
+  // Retirements wait while there is neither a run to join nor a free entry
+  assign retire_merge = (queue_count != '0) && (queue_q[tail_last_idx].status.empty_run == '0) &&
+                        (queue_q[tail_last_idx].status.missing_run != RepMax);
+  assign retire_room = retire_merge || (queue_count < QueuePtrW'(LineQueueDepth));
 
   always_comb begin
-    frame_active_d    = frame_active_q;
-    frame_d           = frame_q;
-    frame_last_d      = frame_last_q;
-    table_d           = table_q;
-    table_step_d      = 1'b0;
-    trig_seen_d       = trig_seen_q;
-    watchdog_d        = watchdog_q;
+    table_take        = 1'b0;
     queue_d           = queue_q;
     head_d            = head_q;
     tail_d            = tail_q;
@@ -290,7 +221,6 @@ module nbf_line_ctrl
     fetch_ptr_d       = fetch_ptr_q;
     last_trig_valid_d = last_trig_valid_q;
     last_trig_ptr_d   = last_trig_ptr_q;
-    next_line_d       = next_line_q;
     pend_d            = pend_q;
     fetch_running_d   = fetch_running_q;
     fetch_tag_d       = fetch_tag_q;
@@ -302,15 +232,10 @@ module nbf_line_ctrl
     tf_cfg_d          = tf_cfg_q;
     tf_tag_d          = tf_tag_q;
     tf_cancel_d       = 1'b0;
-    stage_valid_d     = stage_valid_q;
-    stage_rec_d       = stage_rec_q;
-    trig_event        = 1'b0;
-    retire_event      = 1'b0;
     swap_due          = 1'b0;
     swap_good         = 1'b0;
     line_empty        = 1'b0;
     empty_merge       = 1'b0;
-    retire_merge      = 1'b0;
     push_open         = 1'b0;
     early_cancel      = 1'b0;
     since_trigger     = '0;
@@ -318,22 +243,13 @@ module nbf_line_ctrl
     push_ptr          = tail_q;
     new_entry         = '0;
 
-    // Table index consumed in the previous cycle
-    // The step is taken one cycle late to keep the address adder out of the trigger and commit paths.
-    // No index is consumed in that cycle because triggers and retirements come at ticks only and a
-    // fetch start waits for the step.
-    if (table_step_q) begin
-      table_d = table_advance(table_q, frame_q.base[AxiAddrW-1:AddrLsb],
-                              frame_q.stride[AxiAddrW-1:AddrLsb], frame_last_q);
-    end
-
     // Channel flags of a closed window
     if (window_done) begin
-      queue_d[window_slot].status.channel_sat   = window_channel_sat;
-      queue_d[window_slot].status.channel_fault = window_channel_fault;
+      queue_d[window_slot].status.flags.channel_sat   = window_channel_sat;
+      queue_d[window_slot].status.flags.channel_fault = window_channel_fault;
       if (window_valid_line) begin
-        queue_d[window_slot].status.clamped = window_clamped;
-        queue_d[window_slot].status.aborted = queue_q[window_slot].cut;
+        queue_d[window_slot].status.flags.delay_clamped = window_clamped;
+        queue_d[window_slot].status.flags.aborted = queue_q[window_slot].cut;
       end
       queue_d[window_slot].done = 1'b1;
       if (last_trig_valid_q && (cut_idx == window_slot)) begin
@@ -341,11 +257,9 @@ module nbf_line_ctrl
       end
     end
 
-    // Queue head to the record stage
-    if (!phase_i && (head_q != tail_q) && queue_q[head_idx].done) begin
-      stage_valid_d = 1'b1;
-      stage_rec_d   = entry_record(queue_q[head_idx].line_no, queue_q[head_idx].status);
-      head_d        = head_q + 1'b1;
+    // Queue head to the records
+    if (head_pop) begin
+      head_d = head_q + 1'b1;
     end
 
     // Fetch result
@@ -362,11 +276,11 @@ module nbf_line_ctrl
         pend_d.err_axi    = tf_result_i.err_axi;
         pend_d.err_format = tf_result_i.err_format;
       end else begin
-        queue_d[fetch_idx].table_open        = 1'b0;
-        queue_d[fetch_idx].status.err_crc    = tf_result_i.err_crc;
-        queue_d[fetch_idx].status.err_axi    = tf_result_i.err_axi;
-        queue_d[fetch_idx].status.err_format = tf_result_i.err_format;
-        fetch_ptr_d                          = fetch_ptr_q + 1'b1;
+        queue_d[fetch_idx].table_open                = 1'b0;
+        queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
+        queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
+        queue_d[fetch_idx].status.flags.table_format = tf_result_i.err_format;
+        fetch_ptr_d                                  = fetch_ptr_q + 1'b1;
       end
     end
 
@@ -376,29 +290,13 @@ module nbf_line_ctrl
         fetch_running_d = 1'b0;
         tf_cancel_d     = 1'b1;
       end
-      if (good_valid_d && (good_tag_d == next_line_q)) begin
+      if (good_valid_d && (good_tag_d == next_line)) begin
         good_valid_d = 1'b0;
       end
-      pend_d     = '0;
-      watchdog_d = '0;
-      if (commit_i) begin
-        frame_active_d = 1'b1;
-        frame_d        = frame_i;
-        frame_last_d   = (frame_i.lines == '0) ? '0 : frame_i.lines - 1'b1;
-        table_d.index  = '0;
-        table_d.addr   = frame_i.base[AxiAddrW-1:AddrLsb];
-        table_step_d   = 1'b0;
-      end
-      if (stop_i) begin
-        frame_active_d = 1'b0;
-      end
+      pend_d = '0;
     end
 
-    if (!phase_i) begin
-      trig_seen_d = trig_counted;
-    end else begin
-      trig_seen_d = 1'b0;
-
+    if (phase_i) begin
       // Table activated at the end of the swap period
       if (lt_o.activate) begin
         good_valid_d = 1'b0;
@@ -411,9 +309,9 @@ module nbf_line_ctrl
         queue_d[swap_idx].swap_pending = 1'b0;
         queue_d[swap_idx].table_open   = 1'b0;
         if (!swap_good) begin
-          if (!(queue_d[swap_idx].status.err_crc || queue_d[swap_idx].status.err_axi ||
-                queue_d[swap_idx].status.err_format)) begin
-            queue_d[swap_idx].status.not_ready = 1'b1;
+          if (!(queue_d[swap_idx].status.flags.table_crc || queue_d[swap_idx].status.flags.table_axi ||
+                queue_d[swap_idx].status.flags.table_format)) begin
+            queue_d[swap_idx].status.flags.table_not_ready = 1'b1;
           end
           if (fetch_running_d && (fetch_tag_q == swap_line)) begin
             fetch_running_d = 1'b0;
@@ -427,7 +325,6 @@ module nbf_line_ctrl
       end
 
       // Trigger
-      trig_event = (trig_seen_q || trig_rise) && trig_allowed && frame_active_d;
       if (trig_event) begin
         // Cut the newest triggered line
         since_trigger = period_i - cut_w0;
@@ -450,14 +347,11 @@ module nbf_line_ctrl
           if (good_valid_d && (good_tag_d == cut_line)) begin
             good_valid_d = 1'b0;
           end
-          empty_merge = (last_trig_ptr_q == tail_q - 1'b1) && (cut_rep_count == '0) &&
+          empty_merge = (last_trig_ptr_q == tail_q - 1'b1) && !cut_folded &&
                         (queue_count >= QueuePtrW'(2)) &&
-                        ((queue_q[tail_prev_idx].status.rep_count == '0) ||
-                         !queue_q[tail_prev_idx].status.rep_missing) &&
-                        (queue_q[tail_prev_idx].status.rep_count != RepMax);
+                        (queue_q[tail_prev_idx].status.empty_run != RepMax);
           if (empty_merge) begin
-            queue_d[tail_prev_idx].status.rep_count   = queue_q[tail_prev_idx].status.rep_count + 1'b1;
-            queue_d[tail_prev_idx].status.rep_missing = 1'b0;
+            queue_d[tail_prev_idx].status.empty_run = queue_q[tail_prev_idx].status.empty_run + 1'b1;
             push_ptr = tail_q - 1'b1;
             if (swap_ptr_d == tail_q) begin
               swap_ptr_d = push_ptr;
@@ -466,15 +360,15 @@ module nbf_line_ctrl
               fetch_ptr_d = push_ptr;
             end
           end else begin
-            queue_d[cut_idx].status.empty      = 1'b1;
-            queue_d[cut_idx].status.aborted    = 1'b1;
-            queue_d[cut_idx].status.err_crc    = 1'b0;
-            queue_d[cut_idx].status.err_axi    = 1'b0;
-            queue_d[cut_idx].status.err_format = 1'b0;
-            queue_d[cut_idx].status.not_ready  = 1'b0;
-            queue_d[cut_idx].swap_pending      = 1'b0;
-            queue_d[cut_idx].table_open        = 1'b0;
-            queue_d[cut_idx].done              = 1'b1;
+            queue_d[cut_idx].status.flags.empty           = 1'b1;
+            queue_d[cut_idx].status.flags.aborted         = 1'b1;
+            queue_d[cut_idx].status.flags.table_crc       = 1'b0;
+            queue_d[cut_idx].status.flags.table_axi       = 1'b0;
+            queue_d[cut_idx].status.flags.table_format    = 1'b0;
+            queue_d[cut_idx].status.flags.table_not_ready = 1'b0;
+            queue_d[cut_idx].swap_pending                 = 1'b0;
+            queue_d[cut_idx].table_open                   = 1'b0;
+            queue_d[cut_idx].done                         = 1'b1;
             if (fetch_ptr_d == last_trig_ptr_q) begin
               fetch_ptr_d = last_trig_ptr_q + 1'b1;
             end
@@ -482,21 +376,21 @@ module nbf_line_ctrl
         end
 
         // New line from the pending descriptor, or from the frame
-        new_entry.line_no      = next_line_q;
+        new_entry.line_no      = next_line;
         new_entry.w0           = period_i;
         new_entry.swap_pending = 1'b1;
         if (pend_d.valid) begin
-          new_entry.cfg               = pend_d.cfg;
-          new_entry.addr              = pend_d.addr;
-          new_entry.status.err_crc    = pend_d.err_crc;
-          new_entry.status.err_axi    = pend_d.err_axi;
-          new_entry.status.err_format = pend_d.err_format;
-          push_open                   = !pend_d.decided;
+          new_entry.cfg                       = pend_d.cfg;
+          new_entry.addr                      = pend_d.addr;
+          new_entry.status.flags.table_crc    = pend_d.err_crc;
+          new_entry.status.flags.table_axi    = pend_d.err_axi;
+          new_entry.status.flags.table_format = pend_d.err_format;
+          push_open                           = !pend_d.decided;
         end else begin
-          new_entry.cfg = frame_d.cfg;
-          new_entry.addr = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
-          table_step_d = 1'b1;
-          push_open = 1'b1;
+          new_entry.cfg  = frame_cfg_next;
+          new_entry.addr = table_addr_next;
+          table_take     = 1'b1;
+          push_open      = 1'b1;
         end
 
         // Too little time left before the swap to finish the fetch
@@ -514,53 +408,36 @@ module nbf_line_ctrl
         if (!push_open && (fetch_ptr_d == push_ptr)) begin
           fetch_ptr_d = push_ptr + 1'b1;
         end
-        next_line_d       = next_line_q + 1'b1;
         pend_d            = '0;
         last_trig_valid_d = 1'b1;
         last_trig_ptr_d   = push_ptr;
-        watchdog_d        = '0;
-      end else if (frame_active_q && locked_i && !commit_i && !stop_i) begin
-        // Watchdog retires the untriggered line
-        retire_merge = (queue_count != '0) &&
-                       ((queue_q[tail_last_idx].status.rep_count == '0) ||
-                        queue_q[tail_last_idx].status.rep_missing) &&
-                       (queue_q[tail_last_idx].status.rep_count != RepMax);
-        retire_event = (watchdog_i != '0) && (watchdog_q + 1'b1 >= watchdog_i) &&
-                       (retire_merge || (queue_count < QueuePtrW'(LineQueueDepth)));
-        if (retire_event) begin
-          if (pend_d.valid) begin
-            if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
-              fetch_running_d = 1'b0;
-              tf_cancel_d     = 1'b1;
-            end
-            if (good_valid_d && (good_tag_d == next_line_q)) begin
-              good_valid_d = 1'b0;
-            end
-          end else begin
-            table_step_d = 1'b1;
+      end else if (retire_event) begin
+        // Retirement of the untriggered line
+        if (pend_d.valid) begin
+          if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
+            fetch_running_d = 1'b0;
+            tf_cancel_d     = 1'b1;
           end
-          if (retire_merge) begin
-            queue_d[tail_last_idx].status.rep_count   = queue_q[tail_last_idx].status.rep_count + 1'b1;
-            queue_d[tail_last_idx].status.rep_missing = 1'b1;
-          end else begin
-            new_entry.line_no        = next_line_q;
-            new_entry.status.missing = 1'b1;
-            new_entry.done           = 1'b1;
-            queue_d[tail_idx]        = new_entry;
-            tail_d                   = tail_q + 1'b1;
-            if (fetch_ptr_d == tail_q) begin
-              fetch_ptr_d = tail_q + 1'b1;
-            end
+          if (good_valid_d && (good_tag_d == next_line)) begin
+            good_valid_d = 1'b0;
           end
-          next_line_d = next_line_q + 1'b1;
-          pend_d      = '0;
-          watchdog_d  = '0;
-        end else if (watchdog_q != '1) begin
-          watchdog_d = watchdog_q + 1'b1;
+        end else begin
+          table_take = 1'b1;
         end
+        if (retire_merge) begin
+          queue_d[tail_last_idx].status.missing_run = queue_q[tail_last_idx].status.missing_run + 1'b1;
+        end else begin
+          new_entry.line_no                      = next_line;
+          new_entry.status.flags.missing_trigger = 1'b1;
+          new_entry.done                         = 1'b1;
+          queue_d[tail_idx]                      = new_entry;
+          tail_d                                 = tail_q + 1'b1;
+          if (fetch_ptr_d == tail_q) begin
+            fetch_ptr_d = tail_q + 1'b1;
+          end
+        end
+        pend_d = '0;
       end
-
-      stage_valid_d = 1'b0;
     end
 
     // Fetch start, never in a cycle that changed the queue or the frame
@@ -573,16 +450,16 @@ module nbf_line_ctrl
           tf_cfg_d   = queue_q[fetch_idx].cfg;
           tf_tag_d   = queue_q[fetch_idx].line_no;
         end
-      end else if (frame_active_q && !pend_q.valid && !table_step_q) begin
-        tf_start_d = 1'b1;
-        tf_addr_d = {table_q.addr, AddrLsb'(0)};
-        tf_cfg_d = frame_q.cfg;
-        tf_tag_d = next_line_q;
-        pend_d = '0;
+      end else if (frame_active && !pend_q.valid && !table_step) begin
+        tf_start_d   = 1'b1;
+        tf_addr_d    = {table_addr, AddrLsb'(0)};
+        tf_cfg_d     = frame_cfg;
+        tf_tag_d     = next_line;
+        pend_d       = '0;
         pend_d.valid = 1'b1;
-        pend_d.cfg = frame_q.cfg;
-        pend_d.addr = table_q.addr;
-        table_step_d = 1'b1;
+        pend_d.cfg   = frame_cfg;
+        pend_d.addr  = table_addr;
+        table_take   = 1'b1;
       end
     end
     if (tf_start_d) begin
@@ -605,28 +482,8 @@ module nbf_line_ctrl
     end
   end
 
-  // No trigger in period 0 after the lock, whose line would need a tap before the first sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_first_q <= 1'b0;
-    end else if (!locked_i) begin
-      past_first_q <= 1'b0;
-    end else if (phase_i && (period_i != '0)) begin
-      past_first_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_active_q    <= 1'b0;
-      frame_q           <= '0;
-      frame_last_q      <= '0;
-      table_q           <= '0;
-      table_step_q      <= 1'b0;
-      trig_q            <= 1'b0;
-      trig_prev_q       <= 1'b0;
-      trig_seen_q       <= 1'b0;
-      watchdog_q        <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
       tail_q            <= '0;
@@ -634,7 +491,6 @@ module nbf_line_ctrl
       fetch_ptr_q       <= '0;
       last_trig_valid_q <= 1'b0;
       last_trig_ptr_q   <= '0;
-      next_line_q       <= '0;
       pend_q            <= '0;
       fetch_running_q   <= 1'b0;
       fetch_tag_q       <= '0;
@@ -646,18 +502,7 @@ module nbf_line_ctrl
       tf_cfg_q          <= '0;
       tf_tag_q          <= '0;
       tf_cancel_q       <= 1'b0;
-      stage_valid_q     <= 1'b0;
-      stage_rec_q       <= '0;
     end else begin
-      frame_active_q    <= frame_active_d;
-      frame_q           <= frame_d;
-      frame_last_q      <= frame_last_d;
-      table_q           <= table_d;
-      table_step_q      <= table_step_d;
-      trig_q            <= trig_i;
-      trig_prev_q       <= trig_q;
-      trig_seen_q       <= trig_seen_d;
-      watchdog_q        <= watchdog_d;
       queue_q           <= queue_d;
       head_q            <= head_d;
       tail_q            <= tail_d;
@@ -665,7 +510,6 @@ module nbf_line_ctrl
       fetch_ptr_q       <= fetch_ptr_d;
       last_trig_valid_q <= last_trig_valid_d;
       last_trig_ptr_q   <= last_trig_ptr_d;
-      next_line_q       <= next_line_d;
       pend_q            <= pend_d;
       fetch_running_q   <= fetch_running_d;
       fetch_tag_q       <= fetch_tag_d;
@@ -677,63 +521,79 @@ module nbf_line_ctrl
       tf_cfg_q          <= tf_cfg_d;
       tf_tag_q          <= tf_tag_d;
       tf_cancel_q       <= tf_cancel_d;
-      stage_valid_q     <= stage_valid_d;
-      stage_rec_q       <= stage_rec_d;
     end
   end
+
+  nbf_line_trigger u_trigger (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable_i),
+      .commit_i         (commit_i),
+      .stop_i           (stop_i),
+      .frame_i          (frame_i),
+      .watchdog_i       (watchdog_i),
+      .locked_i         (locked_i),
+      .phase_i          (phase_i),
+      .period_i         (period_i),
+      .trig_i           (trig_i),
+      .retire_room_i    (retire_room),
+      .table_take_i     (table_take),
+      .frame_active_o   (frame_active),
+      .frame_cfg_o      (frame_cfg),
+      .frame_cfg_next_o (frame_cfg_next),
+      .table_addr_o     (table_addr),
+      .table_addr_next_o(table_addr_next),
+      .table_step_o     (table_step),
+      .trig_event_o     (trig_event),
+      .retire_event_o   (retire_event),
+      .next_line_o      (next_line)
+  );
+
+  assign head_ready = (head_q != tail_q) && queue_q[head_idx].done;
+
+  nbf_line_records #(
+      .RepW(RepW)
+  ) u_records (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .head_ready_i  (head_ready),
+      .head_line_i   (queue_q[head_idx].line_no),
+      .head_flags_i  (queue_q[head_idx].status.flags),
+      .head_missing_i(queue_q[head_idx].status.missing_run),
+      .head_empty_i  (queue_q[head_idx].status.empty_run),
+      .queue_empty_i (head_q == tail_q),
+      .next_line_i   (next_line),
+      .pop_o         (head_pop),
+      .rec_valid_o   (stage_valid),
+      .rec_o         (stage_rec)
+  );
 
   nbf_line_timing #(
       .NCH  (NCH),
       .SlotW(QueueIdxW)
   ) u_timing (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
-      .out_shift_i       (out_shift_i),
-      .clamp_i           (clamp_i),
-      .excluded_i        (excluded_i),
-      .swap_i            (swap_due),
-      .swap_good_i       (swap_good),
-      .swap_slot_i       (swap_idx),
-      .swap_line_i       (swap_line),
-      .swap_w0_i         (swap_w0),
-      .swap_cfg_i        (queue_q[swap_idx].cfg),
-      .run_slot_o        (run_slot),
-      .run_length_i      (queue_q[run_slot].cfg.length),
-      .rec_valid_i       (stage_valid_q),
-      .rec_i             (stage_rec_q),
-      .lt_o              (lt_o),
-      .act_cfg_o         (act_cfg_o),
-      .tok_o             (tok_o),
-      .health_swap_o     (health_swap_o),
-      .tf_activate_o     (tf_activate_o),
-      .close_o           (close_req),
-      .close_valid_line_o(close_valid_line),
-      .close_slot_o      (close_slot),
-      .close_age_o       (close_age),
-      .close_first_o     (close_first),
-      .close_width_o     (close_width),
-      .close_clamped_o   (close_clamped),
-      .close_excluded_o  (close_excluded),
-      .busy_o            (timing_busy)
-  );
-
-  nbf_line_window #(
-      .NCH  (NCH),
-      .SlotW(QueueIdxW)
-  ) u_window (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .phase_i             (phase_i),
-      .close_i             (close_req),
-      .close_valid_line_i  (close_valid_line),
-      .close_slot_i        (close_slot),
-      .close_age_i         (close_age),
-      .close_first_i       (close_first),
-      .close_width_i       (close_width),
-      .close_clamped_i     (close_clamped),
-      .close_excluded_i    (close_excluded),
+      .out_shift_i         (out_shift_i),
+      .clamp_i             (clamp_i),
       .excluded_i          (excluded_i),
+      .swap_i              (swap_due),
+      .swap_good_i         (swap_good),
+      .swap_slot_i         (swap_idx),
+      .swap_line_i         (swap_line),
+      .swap_w0_i           (swap_w0),
+      .swap_cfg_i          (queue_q[swap_idx].cfg),
+      .run_slot_o          (run_slot),
+      .run_length_i        (queue_q[run_slot].cfg.length),
+      .rec_valid_i         (stage_valid),
+      .rec_i               (stage_rec),
+      .lt_o                (lt_o),
+      .act_cfg_o           (act_cfg_o),
+      .tok_o               (tok_o),
+      .health_swap_o       (health_swap_o),
+      .tf_activate_o       (tf_activate_o),
       .mask_sat_i          (mask_sat_i),
       .mask_stuck_i        (mask_stuck_i),
       .mask_mis_i          (mask_mis_i),
@@ -749,7 +609,8 @@ module nbf_line_ctrl
       .last_sat_o          (last_sat_o),
       .last_stuck_o        (last_stuck_o),
       .last_mis_o          (last_mis_o),
-      .last_excl_o         (last_excl_o)
+      .last_excl_o         (last_excl_o),
+      .busy_o              (timing_busy)
   );
 
   assign tf_start_o = tf_start_q;
@@ -757,27 +618,21 @@ module nbf_line_ctrl
   assign tf_cfg_o = tf_cfg_q;
   assign tf_tag_o = tf_tag_q;
   assign tf_cancel_o = tf_cancel_q;
-  assign frame_active_o = frame_active_q;
-  assign next_line_o = next_line_q;
-  assign busy_o         = (head_q != tail_q) || stage_valid_q || fetch_running_q || tf_busy_i ||
-                          timing_busy;
+  assign frame_active_o = frame_active;
+  assign next_line_o = next_line;
+  assign busy_o = (head_q != tail_q) || stage_valid || fetch_running_q || tf_busy_i || timing_busy;
 
 `ifndef SYNTHESIS
-  // Bookkeeping for the record and swap order checks
-  logic [LineW-1:0] rec_expect_q;
+  // Bookkeeping for the swap order checks
   logic [LineW-1:0] swap_last_q;
   logic swap_seen_q;
   logic [LineW-1:0] swap_step;
   assign swap_step = swap_line - swap_last_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_expect_q <= '0;
-      swap_last_q  <= '0;
-      swap_seen_q  <= 1'b0;
+      swap_last_q <= '0;
+      swap_seen_q <= 1'b0;
     end else begin
-      if (phase_i && stage_valid_q) begin
-        rec_expect_q <= rec_expect_q + stage_rec_q.rep_count + 1'b1;
-      end
       if (phase_i && swap_due) begin
         swap_last_q <= swap_line;
         swap_seen_q <= 1'b1;
@@ -785,9 +640,6 @@ module nbf_line_ctrl
     end
   end
 
-  `NBF_ASSERT(RecordInOrder, !(phase_i && stage_valid_q) || (stage_rec_q.line_no == rec_expect_q))
-  `NBF_ASSERT(EveryLineRecorded,
-              !((head_q == tail_q) && !stage_valid_q) || (rec_expect_q == next_line_q))
   `NBF_ASSERT(SwapsInOrder,
               !(phase_i && swap_due && swap_seen_q) || ((swap_step != '0) && !swap_step[LineW-1]))
   `NBF_ASSERT(SwapOnTime, !(phase_i && swap_due) || ((period_i - swap_w0) == SwapLead))
@@ -802,9 +654,9 @@ module nbf_line_ctrl
       !(fetch_running_q && (fetch_ptr_q != tail_q)) || (queue_q[fetch_idx].table_open && (queue_q[fetch_idx].line_no == fetch_tag_q)))
   `NBF_ASSERT(
       PendingFetchRuns,
-      !(pend_q.valid && !pend_q.decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line_q)))
+      !(pend_q.valid && !pend_q.decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line)))
   `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
-  `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_step_d && !commit_i))
-  `NBF_ASSERT(StageConsumed, !(!phase_i && stage_valid_q))
+  `NBF_ASSERT(TailRunsEmptyFree,
+              (queue_count == '0) || (queue_q[tail_last_idx].status.empty_run == '0))
 
 endmodule

@@ -3,8 +3,9 @@
 // At every tick we load the timing of the next sample period: the swap that
 // line control has decided, the start after an activation, and the compute
 // index of the running line counted from its swap. The token carries the same
-// compute index plus the record handed over by the queue. Window closes are
-// reported at the tick where they happen.
+// compute index plus the record handed over by the queue. Window closes go to
+// the window unit at the tick where they happen, and its answer is passed back
+// to the queue.
 module nbf_line_timing
   import nbf_pkg::*;
 #(
@@ -35,14 +36,22 @@ module nbf_line_timing
     output token_t                    tok_o,
     output logic                      health_swap_o,
     output logic                      tf_activate_o,
-    output logic                      close_o,
-    output logic                      close_valid_line_o,
-    output logic         [ SlotW-1:0] close_slot_o,
-    output logic         [  AgeW-1:0] close_age_o,
-    output logic         [       5:0] close_first_o,
-    output logic         [       6:0] close_width_o,
-    output logic                      close_clamped_o,
-    output logic         [   NCH-1:0] close_excluded_o,
+    input  logic         [   NCH-1:0] mask_sat_i,
+    input  logic         [   NCH-1:0] mask_stuck_i,
+    input  logic         [   NCH-1:0] mask_mis_i,
+    output logic                      mask_query_o,
+    output logic         [  AgeW-1:0] mask_age_o,
+    output logic                      done_o,
+    output logic         [ SlotW-1:0] done_slot_o,
+    output logic                      done_valid_line_o,
+    output logic                      done_clamped_o,
+    output logic                      done_channel_sat_o,
+    output logic                      done_channel_fault_o,
+    output logic                      last_valid_o,
+    output logic         [   NCH-1:0] last_sat_o,
+    output logic         [   NCH-1:0] last_stuck_o,
+    output logic         [   NCH-1:0] last_mis_o,
+    output logic         [   NCH-1:0] last_excl_o,
     output logic                      busy_o
 );
 
@@ -69,30 +78,39 @@ module nbf_line_timing
   logic [RunW-1:0] run_index;
   logic compute_next;
 
+  // Window close of this tick
+  logic close;
+  logic close_valid_line;
+  logic [SlotW-1:0] close_slot;
+  logic [AgeW-1:0] close_age;
+  logic [5:0] close_first;
+  logic [6:0] close_width;
+  logic close_clamped;
+
   always_comb begin
-    lt_d               = lt_q;
-    swap_slot_d        = swap_slot_q;
-    swap_cfg_d         = swap_cfg_q;
-    act_cfg_d          = act_cfg_q;
-    run_valid_d        = run_valid_q;
-    run_slot_d         = run_slot_q;
-    run_count_d        = run_count_q;
-    run_shift_d        = run_shift_q;
-    run_clamp_d        = run_clamp_q;
-    run_excl_d         = run_excl_q;
-    health_swap_d      = 1'b0;
-    tf_activate_d      = 1'b0;
-    tok_d              = tok_q;
-    drain_d            = (drain_q != '0) ? drain_q - 1'b1 : '0;
-    close_o            = 1'b0;
-    close_valid_line_o = 1'b0;
-    close_slot_o       = '0;
-    close_age_o        = '0;
-    close_first_o      = '0;
-    close_width_o      = '0;
-    close_clamped_o    = 1'b0;
-    run_index          = '0;
-    compute_next       = 1'b0;
+    lt_d             = lt_q;
+    swap_slot_d      = swap_slot_q;
+    swap_cfg_d       = swap_cfg_q;
+    act_cfg_d        = act_cfg_q;
+    run_valid_d      = run_valid_q;
+    run_slot_d       = run_slot_q;
+    run_count_d      = run_count_q;
+    run_shift_d      = run_shift_q;
+    run_clamp_d      = run_clamp_q;
+    run_excl_d       = run_excl_q;
+    health_swap_d    = 1'b0;
+    tf_activate_d    = 1'b0;
+    tok_d            = tok_q;
+    drain_d          = (drain_q != '0) ? drain_q - 1'b1 : '0;
+    close            = 1'b0;
+    close_valid_line = 1'b0;
+    close_slot       = '0;
+    close_age        = '0;
+    close_first      = '0;
+    close_width      = '0;
+    close_clamped    = 1'b0;
+    run_index        = '0;
+    compute_next     = 1'b0;
 
     // Clamps and exclusions of the running line
     // The update loaded at the tick of the last compute period is past the line, so its clamp is ignored.
@@ -127,23 +145,23 @@ module nbf_line_timing
 
       // Window of an invalid line ends at its swap
       if (lt_q.swap && !lt_q.activate) begin
-        close_o       = 1'b1;
-        close_slot_o  = swap_slot_q;
-        close_age_o   = InvalidAge;
-        close_first_o = swap_cfg_q.first;
-        close_width_o = swap_cfg_q.width;
+        close       = 1'b1;
+        close_slot  = swap_slot_q;
+        close_age   = InvalidAge;
+        close_first = swap_cfg_q.first;
+        close_width = swap_cfg_q.width;
       end
 
       // Window of a valid line ends at its last compute
       if (lt_q.compute && lt_q.last) begin
-        run_valid_d        = 1'b0;
-        close_o            = 1'b1;
-        close_valid_line_o = 1'b1;
-        close_slot_o       = run_slot_q;
-        close_age_o        = AgeW'(Lag) + AgeW'(lt_q.n);
-        close_first_o      = act_cfg_q.first;
-        close_width_o      = act_cfg_q.width;
-        close_clamped_o    = run_clamp_q;
+        run_valid_d      = 1'b0;
+        close            = 1'b1;
+        close_valid_line = 1'b1;
+        close_slot       = run_slot_q;
+        close_age        = AgeW'(Lag) + AgeW'(lt_q.n);
+        close_first      = act_cfg_q.first;
+        close_width      = act_cfg_q.width;
+        close_clamped    = run_clamp_q;
       end
 
       // Swap decided by the queue
@@ -224,14 +242,47 @@ module nbf_line_timing
     end
   end
 
-  assign run_slot_o       = run_slot_q;
-  assign close_excluded_o = run_excl_q;
-  assign lt_o             = lt_q;
-  assign act_cfg_o        = act_cfg_q;
-  assign tok_o            = tok_q;
-  assign health_swap_o    = health_swap_q;
-  assign tf_activate_o    = tf_activate_q;
-  assign busy_o           = run_valid_q || (drain_q != '0);
+  nbf_line_window #(
+      .NCH  (NCH),
+      .SlotW(SlotW)
+  ) u_window (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .phase_i             (phase_i),
+      .close_i             (close),
+      .close_valid_line_i  (close_valid_line),
+      .close_slot_i        (close_slot),
+      .close_age_i         (close_age),
+      .close_first_i       (close_first),
+      .close_width_i       (close_width),
+      .close_clamped_i     (close_clamped),
+      .close_excluded_i    (run_excl_q),
+      .excluded_i          (excluded_i),
+      .mask_sat_i          (mask_sat_i),
+      .mask_stuck_i        (mask_stuck_i),
+      .mask_mis_i          (mask_mis_i),
+      .mask_query_o        (mask_query_o),
+      .mask_age_o          (mask_age_o),
+      .done_o              (done_o),
+      .done_slot_o         (done_slot_o),
+      .done_valid_line_o   (done_valid_line_o),
+      .done_clamped_o      (done_clamped_o),
+      .done_channel_sat_o  (done_channel_sat_o),
+      .done_channel_fault_o(done_channel_fault_o),
+      .last_valid_o        (last_valid_o),
+      .last_sat_o          (last_sat_o),
+      .last_stuck_o        (last_stuck_o),
+      .last_mis_o          (last_mis_o),
+      .last_excl_o         (last_excl_o)
+  );
+
+  assign run_slot_o    = run_slot_q;
+  assign lt_o          = lt_q;
+  assign act_cfg_o     = act_cfg_q;
+  assign tok_o         = tok_q;
+  assign health_swap_o = health_swap_q;
+  assign tf_activate_o = tf_activate_q;
+  assign busy_o        = run_valid_q || (drain_q != '0);
 
 `ifndef SYNTHESIS
   logic [LineW-1:0] act_line_q;
