@@ -72,6 +72,9 @@ module nbf_tb;
   // Lane delays of the delay generator
   assign probe.lane_tau = dut.u_delay_gen.lane_tau_o;
 
+  // Entries held in the line queue
+  assign probe.line_queue_count = dut.u_line_ctrl.queue_count;
+
   // Edges from the release of rst_ni to the first rready, for the log
   initial begin
     int edges = 0;

@@ -168,9 +168,11 @@ interface nbf_probe_if (
   localparam int unsigned NBEAM = `NBF_TB_NBEAM;
 
   logic [NBEAM*NCH*13-1:0] lane_tau;
+  logic [5:0] line_queue_count;
 
   clocking cb @(posedge clk);
     default input #1step;
     input lane_tau;
+    input line_queue_count;
   endclocking
 endinterface
