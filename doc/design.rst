@@ -34,8 +34,14 @@ Units
      - two 64-input trees, active and included counts, reciprocal table, gain,
        output shift, rounding and saturation
    * - ``nbf_line_ctrl``
-     - triggers, line queue, swap and compute timing, table fetch schedule,
-       watchdog, end-of-line records
+     - line queue, swap decisions, table fetch schedule
+   * - ``nbf_line_trigger``
+     - frame, table index, triggers, watchdog, line numbers
+   * - ``nbf_line_records``
+     - end-of-line records of the queue head
+   * - ``nbf_line_timing``
+     - timing broadcast, tokens, window closes through ``nbf_line_window``
+       (channel mask query)
    * - ``nbf_stream_out``
      - line status queue and merge counter, output FIFO, AXI4-Stream
    * - ``nbf_regs``
@@ -174,8 +180,8 @@ compute, so it always follows the line's data. When a token carries both a
 record and data, the record belongs to an earlier line and is handled first.
 A record covers ``1 + rep_count`` lines with consecutive numbers, the first
 with ``flags`` and the rest with ``rep_flags``. Line control uses
-``rep_count`` for runs of empty lines, and the stream output uses it for
-merged records.
+``rep_count`` for runs of retired or empty lines, and the stream output uses
+it for merged records.
 
 ``nbf_stream_out`` ORs the beat flags of a line and its truncation into the
 line's record, fills in the delivered count and moves the record into the
@@ -186,9 +192,29 @@ Line queue
 
 Line control keeps the triggered lines that have not ended in a queue of 32
 entries in trigger order. An entry holds the line number, ``w0``, the line's
-settings and length, its table address and its flags so far. A line that a
-trigger makes empty is removed from the tail and counted in the
-``rep_count`` of the entry before it, or sent at once as a record when no
-entry is before it. Non-empty lines in flight are at most ``2 + (LAG + 10 -
-GAP) / (GAP + 1)``, which is 31, so the queue never overflows. Entries leave
-from the head, one per sample period, once they are done.
+settings and length, its table address and its flags so far, and then two
+runs: the lines retired after it and, behind those, the lines made empty after
+it. A retirement is counted in the newest entry. A line that a trigger makes
+empty is removed from the tail and counted in the empty run of the entry
+before it, or keeps its own entry when nothing is before it. Only a non-empty
+line therefore needs an entry of its own.
+
+Two runs in this order are enough because a retirement waits until ``GAP``
+periods have passed since the last trigger, so a line with a retired run is
+never made empty. With ``WATCHDOG`` at 1 and triggers at ``w``, ``w + 17``
+and ``w + 18``, for example, the line of ``w`` gets the retirement at ``w +
+16`` in its retired run and the empty line of ``w + 17`` in its empty run, and
+the line of ``w + 18`` takes the next entry.
+
+Entries leave from the head, one per sample period, once they are done.
+``nbf_line_records`` sends the head entry as one record, or as two records in
+consecutive periods when both runs are non-zero, because a record carries
+only one set of repeat flags.
+
+The queue never overflows. A non-empty line's last output, or its swap when
+it is invalid, comes at most ``LAG - GAP - 1`` = 487 periods after the next
+trigger, the mask query takes two more periods and the entry leaves in the
+third. The next triggers of successive non-empty lines are at least ``GAP +
+1`` = 17 periods apart, so at most ``floor(490 / 17) + 1`` = 29 lines whose
+next trigger has come are still queued. With the newest line that makes 30
+entries, which ``queue_worst`` reaches.

@@ -165,3 +165,29 @@ Second review
        eight sample periods.
      - ``lock_majority``
      - passes
+
+Found in verification
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 18 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - ``WATCHDOG`` set to a few periods while a long line runs, then
+       triggers in bursts. Each retirement after a trigger keeps the next
+       empty line from joining the entry before it, so retired and empty
+       lines take an entry each behind a line whose window is still open.
+       The 32-entry line queue overflows, and a trigger loses its end of line
+       or a record carries another line's number.
+     - critical
+     - An entry counts a run of retired lines and then a run of empty lines
+       after its own line, and a retirement waits until ``GAP`` periods
+       after the last trigger. Only non-empty lines take entries, at most 30.
+     - ``queue_worst`` (peak 30 entries, 752 end-of-line beats for 752
+       lines)
+     - passes

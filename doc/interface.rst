@@ -179,6 +179,12 @@ that order as if it had been triggered at the moment of retirement. The
 end-of-line beat of a line follows its last data beat and comes before the
 first data beat of any later line.
 
+This holds for every register setting and every pattern of triggers. The
+lines between their trigger and their end-of-line record are kept in order in
+a line queue of 32 entries. A non-empty line takes an entry of its own, and
+empty and retired lines are counted with the line before them, so at most 30
+entries are ever in use.
+
 Delays
 ~~~~~~
 
@@ -566,6 +572,12 @@ trigger, commit or retirement. When it reaches ``WATCHDOG`` (0 disables it),
 the pending line is retired: it takes the next line number and table index,
 its table is discarded, it gets ``MISSING_TRIGGER`` and its end-of-line beat,
 and the next table's fetch starts.
+
+A retirement never comes sooner than ``GAP`` sample periods after the last
+counted trigger. With ``WATCHDOG`` below 16, the first retirement after a
+trigger at ``w0`` therefore falls at ``w0 + 16`` and the next ones follow every
+``WATCHDOG`` periods. A line that was followed by a retirement is always
+non-empty when the next trigger cuts it.
 
 AXI4 read master
 ----------------

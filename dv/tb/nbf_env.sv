@@ -215,6 +215,12 @@ class nbf_env;
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.retired = 1'b1;
+    if (stim.trig_index.size() > 0 && index < stim.trig_index[$] + Gap)
+      nbf_log::error($sformatf(
+                     "plan: retirement at %0d sooner than GAP after the trigger at %0d",
+                     index,
+                     stim.trig_index[$]
+                     ));
     ln.table_index = table_index;
     ln.table_addr = frame.base + frame.stride * 32'(table_index);
     table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);

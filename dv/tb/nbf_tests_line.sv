@@ -122,8 +122,8 @@ class nbf_tests_line extends nbf_tests_errors;
                     queue_peak,
                     LineQueueDepth
                     ));
-      if (queue_peak > 31)
-        nbf_log::error($sformatf("queue_worst: line queue held %0d entries, bound 31", queue_peak));
+      if (queue_peak > 30)
+        nbf_log::error($sformatf("queue_worst: line queue held %0d entries, bound 30", queue_peak));
       if (queue_peak < 28)
         nbf_log::error(
             $sformatf(

@@ -85,7 +85,7 @@ where the test does not need the full array.
 | `cancel_at_trigger` | a 2,338-word table still far from complete at its trigger is cancelled (`TABLE_NOT_READY`), and the next table is requested within two read latencies and arrives in time |
 | `long_stall` | a stall across 14 line ends fills and merges the line status queue, and each trigger still gets one end-of-line beat in order |
 | `stall_release` | the stream is released a few cycles before a line's first beat while records wait, so that line is `TRUNCATED` with no beat delivered |
-| `queue_worst` | `WATCHDOG` = 1 while a 16,384-sample line runs, then triggers in consecutive periods, 34 lines at the shortest non-empty spacing and 30 lines that each carry a retired and an empty line, with the stream stalled: 752 lines each get one end-of-line beat in order, and the line queue peaks between 28 and 31 entries |
+| `queue_worst` | `WATCHDOG` = 1 while a 16,384-sample line runs, then triggers in consecutive periods, 34 lines at the shortest non-empty spacing and 30 lines that each carry a retired and an empty line, with the stream stalled: 752 lines each get one end-of-line beat in order, and the line queue peaks between 28 and 30 entries |
 | `sw_disable_gain` | 16 channels disabled in `CH_ENABLE` are left out of the gain, then all 64 disabled give zeros and `NOCH` once channels have started |
 | `lock_majority` | one channel off phase from before `ENABLE` does not move the lock, and it is excluded from the next line only (`LAST_EXCL`) |
 | `fetch_time` | 4,866-word tables from a 512-byte aligned base, packed behind another table and from 0x0FF8 are each fetched in under 2,500 periods while a four-beam line of 2,600 samples runs |
