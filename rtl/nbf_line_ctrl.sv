@@ -71,6 +71,8 @@ module nbf_line_ctrl
   localparam int unsigned RepW = 15;
   localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
   localparam logic [RepW-1:0] RepMax = '1;
+  // Entries the line timing can fill at most (design notes, line queue)
+  localparam int unsigned QueueBound = 2 + (Lag - Gap + 2) / (Gap + 1);
 
   typedef logic [QueuePtrW-1:0] queue_ptr_t;
   typedef logic [QueueIdxW-1:0] queue_idx_t;
@@ -646,6 +648,7 @@ module nbf_line_ctrl
 `endif
 
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
+  `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
   `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
   `NBF_ASSERT(FetchPtrInQueue, (fetch_ptr_q - head_q) <= queue_count)
   `NBF_ASSERT(OneTablePending, !(fetch_running_q && good_valid_q))
