@@ -71,7 +71,8 @@ module nbf_line_ctrl
   localparam int unsigned RepW = 15;
   localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
   localparam logic [RepW-1:0] RepMax = '1;
-  // Entries the line timing can fill at most (design notes, line queue)
+  // A non-empty line leaves at most LAG - GAP + 2 periods after the next trigger, and those
+  // triggers are at least GAP + 1 periods apart, so at most this many entries are ever in use
   localparam int unsigned QueueBound = 2 + (Lag - Gap + 2) / (Gap + 1);
 
   typedef logic [QueuePtrW-1:0] queue_ptr_t;

@@ -2,15 +2,15 @@
 module nbf_stream_check
   import nbf_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                tok_valid_i,
-    input token_t              tok_i,
-    input logic                beat_valid_i,
-    input logic [OutDataW-1:0] beat_data_i,
-    input logic                beat_sat_i,
-    input logic                beat_noch_i,
-    input logic                tready_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  tok_valid_i,
+    input token_t                tok_i,
+    input logic                  beat_valid_i,
+    input logic   [OutDataW-1:0] beat_data_i,
+    input logic                  beat_sat_i,
+    input logic                  beat_noch_i,
+    input logic                  tready_i
 );
 
   localparam int unsigned QueueIdxW = $clog2(StatusQueueDepth);

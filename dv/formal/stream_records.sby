@@ -1,6 +1,6 @@
 # Line status queue and merge counter of nbf_stream_out at product size: every line of every
 # record enters the output FIFO as exactly one end-of-line beat, in line order, under any TREADY.
-# Records are assumed to arrive in line order (proved for line control in line_records.sby) and
+# Records are assumed to arrive in line order, as line control sends them, and
 # the merge counter to stay below 2^23 lines. Unbounded proof by induction with the helper
 # invariants of nbf_stream_check.
 [options]
