@@ -309,6 +309,7 @@ module nbf_stream_out
   `NBF_ASSERT(QueueBound, queue_count <= QueueCountW'(StatusQueueDepth))
   `NBF_ASSERT(FifoBound, fifo_count <= FifoCountW'(OutFifoDepth))
   `NBF_ASSERT(ExpandInRecord, queue_empty || (expand_q <= queue_head.rep_count))
+  `NBF_ASSERT(MergeCountFits, !(rec_in && merge_valid_q) || (merge_count_q <= ('1 - rec_span)))
   `NBF_ASSERT_KNOWN(TvalidKnown, m_axis_tvalid_o)
 
 endmodule
