@@ -191,3 +191,45 @@ Found in verification
      - ``queue_worst`` (peak 30 entries, 752 end-of-line beats for 752
        lines)
      - passes
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys. A proof
+reads the RTL without its concurrent assertions, which run in Verilator, and
+checks immediate assertions in a small harness beside it. Each one is an
+unbounded proof by induction, so its depth is only the induction length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 40 20
+
+   * - Proof
+     - Unit and size
+     - Property and assumptions
+     - Result
+   * - ``stream_fifo``
+     - ``nbf_fifo``, 4 bits by 4 words
+     - Every pushed word leaves once and in order, and the count equals the
+       words in flight. Users never push when full or pop when empty.
+     - passes (induction, depth 3)
+   * - ``stream_records``
+     - ``nbf_stream_out`` at product size
+     - Every line of every record enters the output FIFO as exactly one
+       end-of-line beat, in line order, for any ``TREADY``. Records arrive in
+       line order, and fewer than 2^23 lines wait in the merge counter.
+     - passes (induction, depth 3)
+   * - ``line_records``
+     - ``nbf_line_ctrl`` at product size with 16 channels
+     - Every trigger and retirement is covered by exactly one record, in line
+       order, for any inputs, with the outputs of line timing and the window
+       unit left free. The queue holds at most 30 entries.
+     - passes (induction, depth 1), but takes about 12 minutes of solver time
+
+The queue bound of 30 is not proved formally. It follows from the line
+timing (see the line queue in the design notes), and ``queue_worst`` reaches
+it. The RTL asserts it in every simulation (``QueueWithinBound``). The time
+from a trigger to its end-of-line beat is checked in simulation by the
+scoreboard, which allows ``w0 + L' + LAG + 64`` periods plus the stalled
+cycles. The datapath that carries the tokens from line control to the stream
+output is not part of any proof.
