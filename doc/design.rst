@@ -34,8 +34,14 @@ Units
      - two 64-input trees, active and included counts, reciprocal table, gain,
        output shift, rounding and saturation
    * - ``nbf_line_ctrl``
-     - triggers, line queue, swap and compute timing, table fetch schedule,
-       watchdog, end-of-line records
+     - line queue, swap decisions, table fetch schedule
+   * - ``nbf_line_trigger``
+     - frame, table index, triggers, watchdog, line numbers
+   * - ``nbf_line_records``
+     - end-of-line records of the queue head
+   * - ``nbf_line_timing``
+     - timing broadcast, tokens, window closes through ``nbf_line_window``
+       (channel mask query)
    * - ``nbf_stream_out``
      - line status queue and merge counter, output FIFO, AXI4-Stream
    * - ``nbf_regs``
@@ -174,8 +180,8 @@ compute, so it always follows the line's data. When a token carries both a
 record and data, the record belongs to an earlier line and is handled first.
 A record covers ``1 + rep_count`` lines with consecutive numbers, the first
 with ``flags`` and the rest with ``rep_flags``. Line control uses
-``rep_count`` for runs of empty lines, and the stream output uses it for
-merged records.
+``rep_count`` for runs of retired or empty lines, and the stream output uses
+it for merged records.
 
 ``nbf_stream_out`` ORs the beat flags of a line and its truncation into the
 line's record, fills in the delivered count and moves the record into the
@@ -186,12 +192,32 @@ Line queue
 
 Line control keeps the triggered lines that have not ended in a queue of 32
 entries in trigger order. An entry holds the line number, ``w0``, the line's
-settings and length, its table address and its flags so far. A line that a
-trigger makes empty is removed from the tail and counted in the
-``rep_count`` of the entry before it, or sent at once as a record when no
-entry is before it. Non-empty lines in flight are at most ``2 + (LAG + 10 -
-GAP) / (GAP + 1)``, which is 31, so the queue never overflows. Entries leave
-from the head, one per sample period, once they are done.
+settings and length, its table address and its flags so far, and then two
+runs: the lines retired after it and, behind those, the lines made empty after
+it. A retirement is counted in the newest entry. A line that a trigger makes
+empty is removed from the tail and counted in the empty run of the entry
+before it, or keeps its own entry when nothing is before it. Only a non-empty
+line therefore needs an entry of its own.
+
+Two runs in this order are enough because a retirement waits until ``GAP``
+periods have passed since the last trigger, so a line with a retired run is
+never made empty. With ``WATCHDOG`` at 1 and triggers at ``w``, ``w + 17``
+and ``w + 18``, for example, the line of ``w`` gets the retirement at ``w +
+16`` in its retired run and the empty line of ``w + 17`` in its empty run, and
+the line of ``w + 18`` takes the next entry.
+
+Entries leave from the head, one per sample period, once they are done.
+``nbf_line_records`` sends the head entry as one record, or as two records in
+consecutive periods when both runs are non-zero, because a record carries
+only one set of repeat flags.
+
+The queue never overflows. A non-empty line's last output, or its swap when
+it is invalid, comes at most ``LAG - GAP - 1`` = 487 periods after the next
+trigger, the mask query takes two more periods and the entry leaves in the
+third. The next triggers of successive non-empty lines are at least ``GAP +
+1`` = 17 periods apart, so at most ``floor(490 / 17) + 1`` = 29 lines whose
+next trigger has come are still queued. With the newest line that makes 30
+entries, which ``queue_worst`` reaches.
 
 Formal proofs
 -------------
@@ -311,6 +337,48 @@ on the units' own state: ``BeatsMatchBursts``, ``BeatsWithinBursts``,
 ``NoBeatOverflow`` and ``NoBurstOverflow`` in ``nbf_tf_reader``, and
 ``ResultTagOfFetch``, ``LaneWriteAfterHeader``, ``GoodLeavesNoBeats`` and
 ``BusyOrGood`` in ``nbf_table_fetch``.
+
+Line control and stream output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These proofs read the RTL without its concurrent assertions, which run in
+Verilator, and check immediate assertions in a small harness beside each
+unit. Each one is an
+unbounded proof by induction, so its depth is only the induction length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 40 20
+
+   * - Proof
+     - Unit and size
+     - Property and assumptions
+     - Result
+   * - ``stream_fifo``
+     - ``nbf_fifo``, 4 bits by 4 words
+     - Every pushed word leaves once and in order, and the count equals the
+       words in flight. Users never push when full or pop when empty.
+     - passes (induction, depth 3)
+   * - ``stream_records``
+     - ``nbf_stream_out`` at product size
+     - Every line of every record enters the output FIFO as exactly one
+       end-of-line beat, in line order, for any ``TREADY``. Records arrive in
+       line order, and fewer than 2^23 lines wait in the merge counter.
+     - passes (induction, depth 3)
+   * - ``line_records``
+     - ``nbf_line_ctrl`` at product size with 16 channels
+     - Every trigger and retirement is covered by exactly one record, in line
+       order, for any inputs, with the outputs of line timing and the window
+       unit left free. The queue holds at most 30 entries.
+     - passes (induction, depth 1), but takes about 12 minutes of solver time
+
+The queue bound of 30 is not proved formally. It follows from the line
+timing (see the line queue in the design notes), and ``queue_worst`` reaches
+it. The RTL asserts it in every simulation (``QueueWithinBound``). The time
+from a trigger to its end-of-line beat is checked in simulation by the
+scoreboard, which allows ``w0 + L' + LAG + 64`` periods plus the stalled
+cycles. The datapath that carries the tokens from line control to the stream
+output is not part of any proof.
 
 Sample memory
 ~~~~~~~~~~~~~

@@ -86,6 +86,9 @@ module nbf_tb;
   assign probe.fetch_start = dut.tf_start;
   assign probe.fetch_addr = dut.tf_addr;
 
+  // Entries held in the line queue
+  assign probe.line_queue_count = dut.u_line_ctrl.queue_count;
+
   // Edges from the release of rst_ni to the first rready, for the log
   initial begin
     int edges = 0;

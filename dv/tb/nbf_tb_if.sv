@@ -172,6 +172,7 @@ interface nbf_probe_if (
   logic activate;
   logic fetch_start;
   logic [31:0] fetch_addr;
+  logic [5:0] line_queue_count;
 
   clocking cb @(posedge clk);
     default input #1step;
@@ -180,5 +181,6 @@ interface nbf_probe_if (
     input activate;
     input fetch_start;
     input fetch_addr;
+    input line_queue_count;
   endclocking
 endinterface
