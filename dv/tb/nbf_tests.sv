@@ -46,6 +46,8 @@ class nbf_tests;
       "sw_disable_gain": sw_disable_gain();
       "lock_majority": lock_majority();
       "fetch_time": fetch_time();
+      "negative_full_scale": negative_full_scale();
+      "commit_at_fetch_start": commit_at_fetch_start();
       default: begin
         bit found;
         run_extra(name, found);
@@ -1711,6 +1713,125 @@ class nbf_tests;
             "fetch_time: %s table at 0x%08h took %0d sample periods", names[k], bases[k], cycles / 2
             ));
     end
+    env.finish();
+  endtask
+
+  // Interpolator and beam output exactly at their negative limits, which are not saturation
+  task negative_full_scale();
+    int len = 256;
+    int w0 = 60;
+    int peaks[3] = '{40, 110, 190};
+    int edge_beats = 0;
+    nbf_frame f;
+    nbf_table_spec t;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    t = new(1, 1'b0, 0, 16, 0);
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 16; i++) begin
+        t.tau0[b][i]   = 16 * 8 + 8;
+        t.weight[b][i] = 2048;
+      end
+    end
+    f.tables.push_back(t);
+
+    // Taps summing to 8193/4096 turn four samples of -8191 into y = -16384. Sixteen such lanes
+    // at weight 2048 and an output shift of 3 give exactly -32768.
+    env.coef[4*8+0] = 2048;
+    env.coef[4*8+1] = 2048;
+    env.coef[4*8+2] = 2048;
+    env.coef[4*8+3] = 2049;
+    env.out_shift = 3;
+    setup(f, 1500);
+    for (int i = 0; i < env.stim.nper; i++) begin
+      int v = rng.range(-100, 100);
+      for (int c = 0; c < NCH; c++) env.stim.set_sample(i, c, v);
+    end
+    foreach (peaks[k]) begin
+      int at = w0 + peaks[k] + 8;
+      for (int c = 0; c < NCH; c++) begin
+        for (int d = -1; d <= 2; d++) env.stim.set_sample(at + d, c, -8191);
+      end
+    end
+    void'(env.plan_trigger(w0));
+    env.evaluate();
+    env.expect_clean();
+
+    // The plan must reach the limit in both beams, or the test proves nothing
+    foreach (env.lines[0].exp_data[n]) begin
+      if (env.lines[0].exp_data[n][31:0] == {16'h8000, 16'h8000}) edge_beats++;
+    end
+    if (edge_beats != $size(peaks))
+      nbf_log::error($sformatf(
+                     "negative_full_scale: %0d planned beats at -32768, expected %0d",
+                     edge_beats,
+                     $size(peaks)
+                     ));
+    env.run();
+    env.finish();
+  endtask
+
+  // Commits swept cycle by cycle across the fetch start that follows each table swap
+  task commit_at_fetch_start();
+    int len = 32;
+    int rounds = 24;
+    int w0 = 40;
+    int commit_index[$];
+    bit commit_late[$];
+    int old_fetched = 0;
+    nbf_frame f[$];
+    if (!require(16, 2)) return;
+    for (int r = 0; r <= rounds; r++) begin
+      nbf_frame fr = new_frame(1, 1'b0, 0, NCH, len);
+      for (int k = 0; k < 2; k++) fr.tables.push_back(random_table(fr, 4));
+      f.push_back(fr);
+    end
+    env.mem.latency = 16;
+    setup(f[0], rounds * (Lag + 40) + 1200);
+    for (int r = 1; r <= rounds; r++) env.place_frame(f[r]);
+    env.stim.fill_noise(rng, 6000);
+
+    // Line r runs table 0 of frame r, whose table 1 starts to load when line r swaps.
+    // The commit of frame r + 1 moves by one clock cycle from round to round.
+    for (int r = 0; r < rounds; r++) begin
+      int at = w0 + Lag - Gap - 3 + r / 2;
+      int earliest;
+      void'(env.plan_trigger(w0, 1'b0));
+      env.plan_write(w0 + 20, RegFrameBase, f[r+1].base);
+      env.plan_write(w0 + 20, RegFrameStride, f[r+1].stride);
+      env.plan_write(w0 + 20, RegFrameLines, 32'(f[r+1].lines));
+      env.plan_write(w0 + 20, RegFrameMode, env.mode_word(f[r+1]));
+      env.plan_write(w0 + 20, RegFrameLength, 32'(f[r+1].length));
+      env.plan_commit(f[r+1]);
+      commit_index.push_back(at);
+      commit_late.push_back(r % 2 == 1);
+      earliest = at + fetch_periods(f[r+1].tables[0]) - (Lag - Gap) + 20;
+      w0 = at + 20;
+      if (w0 < earliest) w0 = earliest;
+    end
+    void'(env.plan_trigger(w0, 1'b0));
+    env.evaluate();
+    env.expect_clean();
+
+    fork
+      foreach (commit_index[r]) begin
+        env.adc.wait_index(commit_index[r]);
+        if (commit_late[r]) @(env.apb.vif.cb);
+        env.write_ctrl(1);
+      end
+    join_none
+    env.run(1'b0);
+
+    // Early commits stop table 1 before its first burst and late ones after it, so a
+    // sweep that passes the fetch start sees both
+    for (int r = 0; r < rounds; r++) begin
+      if (env.mem.ar_at.exists(f[r].base + f[r].stride)) old_fetched++;
+    end
+    nbf_log::info($sformatf(
+                  "commit_at_fetch_start: table 1 requested in %0d of %0d rounds", old_fetched, rounds
+                  ));
+    if (old_fetched == 0 || old_fetched == rounds)
+      nbf_log::error("commit_at_fetch_start: the commits do not straddle the fetch start");
     env.finish();
   endtask
 endclass
