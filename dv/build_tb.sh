@@ -13,6 +13,11 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1
   --output-split 20000 --timescale 1ns/1ps +incdir+dv/tb)
 
+# Extra Verilator options, for example --output-groups 0 so that an object cache
+# can reuse every file a small RTL change leaves alone
+read -ra extra <<<"${NBF_VFLAGS:-}"
+vflags+=("${extra[@]}")
+
 mkdir -p "$out/$cfg"
 verilator "${vflags[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
   -DNBF_TB_NCH="$nch" -DNBF_TB_NBEAM="$nbeam" -Mdir "$out/$cfg" -o Vnbf_tb \
