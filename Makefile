@@ -59,10 +59,10 @@ delays:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
-# Planted test bugs of the units listed in dv/mutants/in_ci.txt
+# Planted test bugs, every row of dv/mutants/mutants.tsv
 .PHONY: mutants
 mutants:
-	MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh --ci
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
-# Run mutants against their tests: dv/mutants/run.sh [--ci] [id ...]
+# Run mutants against their tests: dv/mutants/run.sh [id ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-ci_list=dv/mutants/in_ci.txt
+retest=dv/mutants/retest.txt
 waived=dv/mutants/waived.txt
+equivalent=dv/mutants/equivalent.txt
 out=${MUTANT_BUILD:-build/mutants}
-jobs=${MUTANT_JOBS:-3}
-build_jobs=${JOBS:-2}
+jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
+build_limit=${MUTANT_BUILD_LIMIT:-1800}
 
 # Rows: id unit file line class old new test
 declare -A unit_of file_of line_of old_of new_of test_of
@@ -20,49 +22,37 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   order+=("$id")
 done <"$table"
 
-# A later test that catches a row, when the drawn one cannot reach its line.
-# The table itself is never edited.
-retest=dv/mutants/retest.txt
-if [[ -f $retest ]]; then
-  while read -r id test; do
-    [[ -z $id || $id == \#* ]] && continue
-    [[ -n ${unit_of[$id]:-} && -n $test ]] || { echo "bad retest row for $id" >&2; exit 2; }
-    test_of[$id]=$test
-  done <"$retest"
-fi
-
-mapfile -t ci_units < <(grep -v '^\s*#' "$ci_list" | grep .)
-in_ci() {
-  local unit
-  for unit in "${ci_units[@]}"; do
-    [[ $1 == "$unit" ]] && return 0
-  done
-  return 1
-}
+# A later catching test replaces the drawn one. The table itself is never edited.
+while read -r id test; do
+  [[ -z $id || $id == \#* ]] && continue
+  [[ -n ${unit_of[$id]:-} && -n $test ]] || { echo "bad retest row for $id" >&2; exit 2; }
+  test_of[$id]=$test
+done <"$retest"
 
 # Waivers: id and a reason, at most two
 declare -A reason_of
-waivers=0
-if [[ -f $waived ]]; then
-  while read -r id reason; do
-    [[ -z $id || $id == \#* ]] && continue
-    [[ -n $reason ]] || { echo "waiver of $id has no reason" >&2; exit 2; }
-    reason_of[$id]=$reason
-    waivers=$((waivers + 1))
-  done <"$waived"
-fi
-if [[ $waivers -gt 2 ]]; then
-  echo "$waivers waivers, at most two are allowed" >&2
+while read -r id reason; do
+  [[ -z $id || $id == \#* ]] && continue
+  [[ -n ${unit_of[$id]:-} && -n $reason ]] || { echo "bad waiver row for $id" >&2; exit 2; }
+  reason_of[$id]=$reason
+done <"$waived"
+if [[ ${#reason_of[@]} -gt 2 ]]; then
+  echo "${#reason_of[@]} waivers, at most two are allowed" >&2
   exit 2
 fi
 
+# Rows proved equivalent: id, then the eqy file that proves it
+declare -A proof_of
+while read -r id proof _; do
+  [[ -z $id || $id == \#* ]] && continue
+  [[ -n ${unit_of[$id]:-} && -f $proof ]] || { echo "bad equivalence row for $id" >&2; exit 2; }
+  [[ -z ${reason_of[$id]:-} ]] || { echo "$id is both waived and proved" >&2; exit 2; }
+  proof_of[$id]=$proof
+done <"$equivalent"
+
 # Selection
 selected=()
-if [[ ${1:-} == --ci ]]; then
-  for id in "${order[@]}"; do
-    in_ci "${unit_of[$id]}" && selected+=("$id")
-  done
-elif [[ $# -gt 0 ]]; then
+if [[ $# -gt 0 ]]; then
   for id in "$@"; do
     [[ -n ${unit_of[$id]:-} ]] || { echo "no row $id" >&2; exit 2; }
     selected+=("$id")
@@ -70,17 +60,32 @@ elif [[ $# -gt 0 ]]; then
 else
   selected=("${order[@]}")
 fi
-[[ ${#selected[@]} -gt 0 ]] || { echo "no rows selected" >&2; exit 2; }
+
+# Tools. A proof that cannot run fails its row, so eqy is only needed for proved rows.
+for id in "${selected[@]}"; do
+  if [[ -n ${proof_of[$id]:-} ]] && ! command -v eqy >/dev/null; then
+    echo "missing tool: eqy, needed for the proof of $id" >&2
+    exit 2
+  fi
+done
+
+# Verilator reuses the unmutated objects through ccache. Without ccache every copy
+# compiles from scratch, which is slow but gives the same verdicts.
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+export NBF_VFLAGS="--output-groups 0"
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_MAXSIZE=8G
+else
+  echo "note: ccache not found, every mutant copy compiles in full"
+fi
 
 # One snapshot of rtl and dv for every copy, so that edits made in the
 # working tree during a run cannot mix into it
-mkdir -p "$out"
-out=$(cd "$out" && pwd)
 rm -rf "$out/snapshot"
 mkdir -p "$out/snapshot"
 cp -r rtl dv "$out/snapshot/"
 
-# Copy of the snapshot, tests and logs inside it
 prepare() {
   local dir=$1
   rm -rf "$dir"
@@ -88,120 +93,199 @@ prepare() {
   cp -r "$out/snapshot/rtl" "$out/snapshot/dv" "$dir/"
 }
 
-# Run one test in a prepared copy. Prints passed, failed, no-build or time-out
-# and leaves the test output in $dir/test.log.
-run_test() {
-  local dir=$1 test=$2 limit=$3
-  local rc=0
-  case $test in
-    dv/unit/*)
-      (cd "$dir" && JOBS=$build_jobs timeout "$limit" "$test" "$dir/build") >"$dir/test.log" 2>&1 || rc=$?
-      if [[ $rc -eq 124 ]]; then
-        echo time-out
-      elif [[ $rc -eq 0 ]]; then
-        echo passed
-      elif find "$dir/build" -name build.log -exec grep -lE '%Error|error:|\*\*\* .*Error' {} + 2>/dev/null |
-        grep -q .; then
-        echo no-build
-      else
-        echo failed
-      fi
-      ;;
-    top:*)
-      local name seed cfg=full args=() fields
-      IFS=: read -r _ name seed <<<"$test"
-      fields=$(awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { $1 = $2 = ""; print; exit }' \
-        "$dir/dv/tests/top_tests.txt")
-      for arg in $fields; do
-        case $arg in
-          cfg=*) cfg=${arg#cfg=} ;;
-          *) args+=("$arg") ;;
-        esac
-      done
-      (cd "$dir" && JOBS=$build_jobs timeout "$limit" dv/build_tb.sh build/top "$cfg") >"$dir/build.log" 2>&1 || rc=$?
-      if [[ $rc -eq 124 ]]; then
-        echo time-out
-        return
-      elif [[ $rc -ne 0 ]]; then
-        echo no-build
-        return
-      fi
-      mkdir -p "$dir/build/top/logs"
-      (cd "$dir/build/top/logs" && timeout "$limit" "../$cfg/Vnbf_tb" +TEST="$name" +SEED="$seed" \
-        +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$dir/test.log" 2>&1 || rc=$?
-      if [[ $rc -eq 124 ]]; then
-        echo time-out
-      elif [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$dir/test.log" && ! grep -q '^TEST FAILED' "$dir/test.log"; then
-        echo passed
-      else
-        echo failed
-      fi
-      ;;
-    *)
-      echo "unknown test $test" >&2
-      echo no-build
-      ;;
-  esac
+# Fields of a top-level test: name, seed, configuration and plusargs
+test_fields() {
+  local test=$1 name seed fields
+  IFS=: read -r _ name seed <<<"$test"
+  fields=$(awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { $1 = $2 = ""; print; exit }' \
+    "$out/snapshot/dv/tests/top_tests.txt")
+  echo "$name $seed $fields"
+}
+
+test_cfg() {
+  local arg cfg=full
+  for arg in $(test_fields "$1"); do
+    [[ $arg == cfg=* ]] && cfg=${arg#cfg=}
+  done
+  echo "$cfg"
+}
+
+# Build the top-level testbench of a copy. Prints built, no-build or time-out.
+build_top() {
+  local dir=$1 cfg=$2 rc=0
+  (cd "$dir" && JOBS=$3 timeout "$build_limit" dv/build_tb.sh build/top "$cfg") >"$dir/build.log" 2>&1 || rc=$?
+  if [[ $rc -eq 124 ]]; then
+    echo time-out
+  elif [[ $rc -ne 0 || ! -x $dir/build/top/$cfg/Vnbf_tb ]]; then
+    echo no-build
+  else
+    echo built
+  fi
+}
+
+# Run one test of a built copy. Prints passed, failed, crashed, no-build or
+# time-out and leaves the output in the log named.
+run_top() {
+  local dir=$1 test=$2 limit=$3 log=$4 rc=0 name seed cfg=full args=() arg
+  read -r name seed _ <<<"$(test_fields "$test")"
+  for arg in $(test_fields "$test" | cut -d' ' -f3-); do
+    case $arg in
+      cfg=*) cfg=${arg#cfg=} ;;
+      *) args+=("$arg") ;;
+    esac
+  done
+  if [[ -z $seed ]]; then
+    echo "no line for $test in the test list" >"$log"
+    echo no-build
+    return
+  fi
+  mkdir -p "$dir/logs"
+  (cd "$dir/logs" && timeout "$limit" "$dir/build/top/$cfg/Vnbf_tb" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$log" 2>&1 || rc=$?
+  if [[ $rc -eq 124 ]]; then
+    echo time-out
+  elif [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+    echo passed
+  elif grep -qE '^TEST FAILED|^ERROR test=|Assertion failed|%Error' "$log"; then
+    echo failed
+  else
+    echo crashed
+  fi
+}
+
+# Unit testbenches build and run in one script
+run_unit() {
+  local dir=$1 test=$2 limit=$3 log=$4 rc=0
+  (cd "$dir" && JOBS=$build_jobs timeout "$limit" "$test" "$dir/build") >"$log" 2>&1 || rc=$?
+  if [[ $rc -eq 124 ]]; then
+    echo time-out
+  elif [[ $rc -eq 0 ]]; then
+    echo passed
+  elif find "$dir/build" -name build.log -exec grep -lE '%Error|error:|\*\*\* .*Error' {} + 2>/dev/null |
+    grep -q .; then
+    echo no-build
+  elif grep -q '^FAIL ' "$log"; then
+    echo failed
+  else
+    echo crashed
+  fi
 }
 
 # Drop generated C++ and objects to save space, logs stay
 prune() {
-  find "$1/build" \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' -o -name '*.d' \) \
-    -delete 2>/dev/null || true
+  find "$1" \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' -o -name '*.d' \
+    -o -name 'V*_tb' -o -name 'Vtb*' \) -type f -delete 2>/dev/null || true
 }
 
 test_key() {
   tr '/:.' '___' <<<"$1"
 }
 
-# Baseline: every test once on the unmutated snapshot. A test that fails there
-# cannot measure a mutant yet.
-baseline() {
-  local test=$1 dir start verdict
-  dir="$out/baseline/$(test_key "$test")"
+# Baselines: the unmutated testbench of each configuration is built once, which also
+# fills the object cache, and every catching test must pass on it first.
+baseline_build() {
+  local cfg=$1 dir="$out/baseline/top_$1" start=$SECONDS verdict
   prepare "$dir"
-  start=$SECONDS
-  verdict=$(run_test "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}")
-  echo "$verdict $((SECONDS - start))" >"$dir/result"
-  prune "$dir"
+  verdict=$(build_top "$dir" "$cfg" "$2")
+  echo "$verdict" >"$dir/result"
+  echo "baseline build $cfg: $verdict in $((SECONDS - start)) s"
+}
+
+baseline_test() {
+  local test=$1 dir verdict start=$SECONDS
+  case $test in
+    top:*)
+      dir="$out/baseline/top_$(test_cfg "$test")"
+      if [[ $(cat "$dir/result") != built ]]; then
+        verdict=no-build
+      else
+        verdict=$(run_top "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" "$dir/$(test_key "$test").log")
+      fi
+      ;;
+    dv/unit/*)
+      dir="$out/baseline/$(test_key "$test")"
+      prepare "$dir"
+      verdict=$(run_unit "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" "$dir/test.log")
+      prune "$dir/build"
+      ;;
+    *) verdict=no-build ;;
+  esac
+  mkdir -p "$out/baseline/tests"
+  echo "$verdict $((SECONDS - start))" >"$out/baseline/tests/$(test_key "$test")"
   echo "baseline $test: $verdict in $((SECONDS - start)) s"
 }
 
-mutant() {
-  local id=$1 dir base verdict seconds status detail="" start limit logs
-  dir="$out/$id"
-  base="$out/baseline/$(test_key "${test_of[$id]}")/result"
-  start=$SECONDS
-  prepare "$dir"
-  read -r verdict seconds <"$base"
-  if ! python3 dv/mutants/mutate.py apply "$dir/${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" \
-    "${new_of[$id]}" >/dev/null; then
-    status=line-gone
-  elif [[ $verdict != passed ]]; then
-    status=not-measurable
-    detail="baseline $verdict"
+# First line of a log that names the failure
+kill_detail() {
+  grep -h -m1 -E 'MISMATCH|^ERROR|%Error|Assertion|hang:|TEST FAILED|^FAIL' "$@" 2>/dev/null | head -n 1 |
+    cut -c1-110 || true
+}
+
+proof() {
+  local id=$1 dir=$2 rc=0
+  sed -e "s|@GOLD@|$out/snapshot/rtl|g" -e "s|@GATE@|$dir/rtl|g" "${proof_of[$id]}" >"$dir/proof.eqy"
+  (cd "$dir" && timeout "${MUTANT_PROOF_LIMIT:-1200}" eqy -f proof.eqy -d eqy -j "${MUTANT_PROOF_JOBS:-2}") \
+    >"$dir/proof.log" 2>&1 || rc=$?
+  if [[ $rc -eq 0 ]] && grep -q 'DONE (PASS' "$dir/proof.log"; then
+    echo proved
+  elif [[ $rc -eq 124 ]]; then
+    echo proof-time-out
   else
-    # A wall-clock limit of five baseline runs, at least five minutes
-    limit=$((seconds * 5 > 300 ? seconds * 5 : 300))
-    case $(run_test "$dir" "${test_of[$id]}" "$limit") in
-      failed)
-        status=killed
-        mapfile -t logs < <(find "$dir/build" -name '*.log' ! -name build.log | sort)
-        detail=$(grep -h -m1 -E 'MISMATCH|ERROR|Assertion|watchdog|%Error|TEST FAILED' "$dir/test.log" \
-          "${logs[@]}" 2>/dev/null | head -n 1) || true
-        [[ -n $detail ]] || detail=$(grep -m1 -E 'FAIL|rc=' "$dir/test.log") || true
-        detail=${detail:0:110}
-        ;;
-      passed) status=survived ;;
-      no-build) status=no-build ;;
-      *) status=time-out ;;
-    esac
+    echo not-proved
   fi
-  [[ $status == survived && -n ${reason_of[$id]:-} ]] && detail="waived: ${reason_of[$id]}"
-  prune "$dir"
-  echo "$status" >"$dir/result"
-  printf '%s %-14s %-18s %-26s %4ds %s\n' "$id" "$status" "${unit_of[$id]}:${line_of[$id]}" \
-    "${test_of[$id]}" $((SECONDS - start)) "$detail"
+}
+
+mutant() {
+  local id=$1
+  local dir="$out/$id" start=$SECONDS test=${test_of[$1]} status detail="" base_verdict base_seconds
+  local limit verdict cfg logs
+  prepare "$dir"
+  if ! python3 dv/mutants/mutate.py apply "$dir/${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" \
+    "${new_of[$id]}" >"$dir/apply.log" 2>&1; then
+    status=line-gone
+    detail="no line with the old text in ${file_of[$id]}"
+  elif [[ -n ${proof_of[$id]:-} ]]; then
+    status=$(proof "$id" "$dir")
+    detail="eqy, ${proof_of[$id]}"
+  else
+    read -r base_verdict base_seconds <"$out/baseline/tests/$(test_key "$test")"
+    if [[ $base_verdict != passed ]]; then
+      status=not-measurable
+      detail="baseline $base_verdict"
+    else
+      # A wall-clock limit of five baseline runs, at least five minutes
+      limit=$((base_seconds * 5 > 300 ? base_seconds * 5 : 300))
+      case $test in
+        top:*)
+          cfg=$(test_cfg "$test")
+          verdict=$(build_top "$dir" "$cfg" "$build_jobs")
+          [[ $verdict == built ]] && verdict=$(run_top "$dir" "$test" "$limit" "$dir/test.log")
+          ;;
+        *) verdict=$(run_unit "$dir" "$test" "$limit" "$dir/test.log") ;;
+      esac
+      case $verdict in
+        failed)
+          status=killed
+          mapfile -t logs < <(find "$dir/build" -name '*.log' ! -name build.log 2>/dev/null | sort)
+          detail=$(kill_detail "$dir/test.log" "${logs[@]}")
+          ;;
+        passed)
+          status=survived
+          [[ -n ${reason_of[$id]:-} ]] && status=waived && detail=${reason_of[$id]:0:80}
+          ;;
+        *)
+          status=$verdict
+          [[ $verdict == no-build ]] && detail=$(grep -h -m1 '%Error' "$dir/build.log" "$dir/test.log" \
+            2>/dev/null | cut -c1-110) || true
+          ;;
+      esac
+    fi
+  fi
+  prune "$dir/build"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$status" "${unit_of[$id]}" "$test" $((SECONDS - start)) \
+    "$detail" >"$dir/result"
+  printf '%s %-14s %-18s %-32s %4ds %s\n' "$id" "$status" "${unit_of[$id]}" "$test" \
+    $((SECONDS - start)) "$detail"
 }
 
 pool() {
@@ -215,22 +299,79 @@ pool() {
   wait
 }
 
-mapfile -t tests < <(for id in "${selected[@]}"; do echo "${test_of[$id]}"; done | sort -u)
-pool baseline "${tests[@]}"
-pool mutant "${selected[@]}"
+run_start=$SECONDS
+
+# Proofs need no build, so they run beside the baselines. The other rows go in
+# the order of their expected cost: full-size builds first, then the reduced
+# ones, then unit tests.
+configs=()
+tests=()
+proved_rows=()
+declare -A rank_of
+for id in "${selected[@]}"; do
+  test=${test_of[$id]}
+  if [[ -n ${proof_of[$id]:-} ]]; then
+    proved_rows+=("$id")
+    continue
+  fi
+  tests+=("$test")
+  case $test in
+    top:*)
+      cfg=$(test_cfg "$test")
+      configs+=("$cfg")
+      [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
+      ;;
+    *) rank_of[$id]=2 ;;
+  esac
+done
+mapfile -t configs < <(printf '%s\n' "${configs[@]}" | grep . | sort -u)
+mapfile -t tests < <(printf '%s\n' "${tests[@]}" | grep . | sort -u)
+mapfile -t ranked < <(for id in "${!rank_of[@]}"; do echo "${rank_of[$id]} $id"; done | sort -k1,1n -k2,2 |
+  cut -d' ' -f2)
+
+proof_pid=""
+if [[ ${#proved_rows[@]} -gt 0 ]]; then
+  pool mutant "${proved_rows[@]}" &
+  proof_pid=$!
+fi
+
+# The baseline builds share the cores between them
+if [[ ${#configs[@]} -gt 0 ]]; then
+  per_build=$((jobs / ${#configs[@]}))
+  [[ $per_build -ge 1 ]] || per_build=1
+  for cfg in "${configs[@]}"; do
+    baseline_build "$cfg" "$per_build" &
+  done
+  wait
+fi
+[[ ${#tests[@]} -eq 0 ]] || pool baseline_test "${tests[@]}"
+for cfg in "${configs[@]}"; do
+  prune "$out/baseline/top_$cfg/build"
+done
+
+[[ ${#ranked[@]} -eq 0 ]] || pool mutant "${ranked[@]}"
+[[ -z $proof_pid ]] || wait "$proof_pid" || true
 
 # Summary
-declare -A count=([killed]=0 [survived]=0 [no-build]=0 [time-out]=0 [line-gone]=0 [not-measurable]=0)
-bad=0
+{
+  printf 'id\tverdict\tunit\ttest\tseconds\tdetail\n'
+  for id in "${selected[@]}"; do cat "$out/$id/result"; done
+} >"$out/summary.tsv"
+
+declare -A count=()
+bad=()
 for id in "${selected[@]}"; do
-  status=$(cat "$out/$id/result")
-  count[$status]=$((count[$status] + 1))
-  if in_ci "${unit_of[$id]}" && [[ $status != killed ]]; then
-    [[ $status == survived && -n ${reason_of[$id]:-} ]] || bad=$((bad + 1))
-  fi
+  status=$(cut -f2 "$out/$id/result")
+  count[$status]=$((${count[$status]:-0} + 1))
+  case $status in
+    killed | proved | waived) ;;
+    *) bad+=("$id $status") ;;
+  esac
 done
-echo "${count[killed]} killed, ${count[survived]} survived, ${count[no-build]} no build, ${count[time-out]} time-out"
-if [[ $((count[line-gone] + count[not-measurable])) -gt 0 ]]; then
-  echo "${count[line-gone]} line gone, ${count[not-measurable]} not measurable yet"
+echo "${#selected[@]} rows in $((SECONDS - run_start)) s: ${count[killed]:-0} killed," \
+  "${count[proved]:-0} proved equivalent, ${count[waived]:-0} waived"
+if [[ ${#bad[@]} -gt 0 ]]; then
+  echo "${#bad[@]} row(s) neither killed, proved nor waived:"
+  printf '  %s\n' "${bad[@]}"
+  exit 1
 fi
-[[ $bad -eq 0 ]] || { echo "$bad mutant(s) of the CI units not killed"; exit 1; }

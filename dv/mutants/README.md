@@ -1,0 +1,40 @@
+# Mutants
+
+Every row of `mutants.tsv` plants one bug in one line of the RTL. `make mutants`
+runs `run.sh`, which copies `rtl/` and `dv/` under `build/mutants/<id>/`,
+applies the row to the copy and runs the row's catching test there. The line is
+found by its old text in the named file, so rows follow lines that other edits
+have moved. A row whose text is gone is reported as `line-gone` and fails the
+target.
+
+The catching test is the one drawn into the table, or the later one given in
+`retest.txt`. We use the later test when the drawn one cannot reach the line,
+or when a test of the reduced build (16 channels, 2 beams) catches the row just
+as well and builds faster. Before any mutant runs, each catching test must pass
+on the unmutated copy.
+
+## Verdicts
+
+| Verdict | Meaning | Target |
+| --- | --- | --- |
+| `killed` | the test fails with a scoreboard or checker error, an assertion or the testbench's cycle watchdog | passes |
+| `proved` | eqy proves the mutated unit equivalent to the original, with the proof named in `equivalent.txt` | passes |
+| `waived` | the test passes and `waived.txt` gives the reason (at most two rows) | passes |
+| `survived` | the test passes and there is no proof or waiver | fails |
+| `no-build`, `time-out`, `crashed` | the copy did not build, ran past five baseline run times (at least five minutes) or stopped without a verdict | fails |
+| `not-proved`, `proof-time-out` | the eqy run failed, could not decide or ran too long | fails |
+| `line-gone`, `not-measurable` | the old text is gone, or the catching test fails on the unmutated copy | fails |
+
+The proof files in `eqy/` name the gold and gate RTL folders as `@GOLD@` and
+`@GATE@`, which the runner fills in with the unmutated snapshot and the
+mutated copy.
+
+## Run time
+
+The unmutated testbench is built once per size, and ccache then gives every
+copy the objects of the files the mutation leaves alone. For this the copies
+are built with `--output-groups 0`, because Verilator otherwise joins the C++
+files into as many groups as build jobs and one changed line recompiles a whole
+group. `MUTANT_JOBS` sets how many rows run at once (default `JOBS`), and
+`run.sh m07 m21` runs only the rows named. The verdicts are collected in
+`build/mutants/summary.tsv`.
