@@ -181,38 +181,40 @@ test_key() {
   tr '/:.' '___' <<<"$1"
 }
 
-# Baselines: the unmutated testbench of each configuration is built once, which also
-# fills the object cache, and every catching test must pass on it first.
-baseline_build() {
-  local cfg=$1 dir="$out/baseline/top_$1" start=$SECONDS verdict
+# Baselines: the unmutated testbench of each size is built once, which also fills
+# the object cache, and every catching test must pass on it. A row waits for the
+# result of its own catching test only.
+baseline_top() {
+  local cfg=$1 dir="$out/baseline/top_$1" start=$SECONDS verdict test
   prepare "$dir"
   verdict=$(build_top "$dir" "$cfg" "$2")
-  echo "$verdict" >"$dir/result"
   echo "baseline build $cfg: $verdict in $((SECONDS - start)) s"
+  for test in "${@:3}"; do
+    start=$SECONDS
+    if [[ $verdict == built ]]; then
+      baseline_done "$test" "$(run_top "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" \
+        "$dir/$(test_key "$test").log")" "$start"
+    else
+      baseline_done "$test" no-build "$start"
+    fi
+  done
+  prune "$dir/build"
 }
 
-baseline_test() {
-  local test=$1 dir verdict start=$SECONDS
-  case $test in
-    top:*)
-      dir="$out/baseline/top_$(test_cfg "$test")"
-      if [[ $(cat "$dir/result") != built ]]; then
-        verdict=no-build
-      else
-        verdict=$(run_top "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" "$dir/$(test_key "$test").log")
-      fi
-      ;;
-    dv/unit/*)
-      dir="$out/baseline/$(test_key "$test")"
-      prepare "$dir"
-      verdict=$(run_unit "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" "$dir/test.log")
-      prune "$dir/build"
-      ;;
-    *) verdict=no-build ;;
-  esac
-  mkdir -p "$out/baseline/tests"
-  echo "$verdict $((SECONDS - start))" >"$out/baseline/tests/$(test_key "$test")"
-  echo "baseline $test: $verdict in $((SECONDS - start)) s"
+baseline_unit() {
+  local test=$1 dir start=$SECONDS
+  dir="$out/baseline/$(test_key "$test")"
+  prepare "$dir"
+  baseline_done "$test" "$(run_unit "$dir" "$test" "${MUTANT_BASELINE_LIMIT:-3600}" "$dir/test.log")" "$start"
+  prune "$dir/build"
+}
+
+baseline_done() {
+  local file
+  file="$out/baseline/tests/$(test_key "$1")"
+  echo "$2 $((SECONDS - $3))" >"$file.new"
+  mv "$file.new" "$file"
+  echo "baseline $1: $2 in $((SECONDS - $3)) s"
 }
 
 # First line of a log that names the failure
@@ -248,6 +250,9 @@ mutant() {
     status=$(proof "$id" "$dir")
     detail="eqy, ${proof_of[$id]}"
   else
+    while [[ ! -f $out/baseline/tests/$(test_key "$test") ]]; do
+      sleep 5
+    done
     read -r base_verdict base_seconds <"$out/baseline/tests/$(test_key "$test")"
     if [[ $base_verdict != passed ]]; then
       status=not-measurable
@@ -301,11 +306,11 @@ pool() {
 
 run_start=$SECONDS
 
-# Proofs need no build, so they run beside the baselines. The other rows go in
-# the order of their expected cost: full-size builds first, then the reduced
-# ones, then unit tests.
-configs=()
-tests=()
+# Proofs need no build and start at once. The other rows start as soon as a slot
+# is free and wait there for their baseline. Rows of the reduced build come
+# first, then unit tests, then the full size, whose baseline takes longest.
+declare -A tests_of_cfg
+unit_tests=()
 proved_rows=()
 declare -A rank_of
 for id in "${selected[@]}"; do
@@ -314,20 +319,23 @@ for id in "${selected[@]}"; do
     proved_rows+=("$id")
     continue
   fi
-  tests+=("$test")
   case $test in
     top:*)
       cfg=$(test_cfg "$test")
-      configs+=("$cfg")
-      [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
+      tests_of_cfg[$cfg]+="$test"$'\n'
+      [[ $cfg == full ]] && rank_of[$id]=2 || rank_of[$id]=0
       ;;
-    *) rank_of[$id]=2 ;;
+    *)
+      unit_tests+=("$test")
+      rank_of[$id]=1
+      ;;
   esac
 done
-mapfile -t configs < <(printf '%s\n' "${configs[@]}" | grep . | sort -u)
-mapfile -t tests < <(printf '%s\n' "${tests[@]}" | grep . | sort -u)
 mapfile -t ranked < <(for id in "${!rank_of[@]}"; do echo "${rank_of[$id]} $id"; done | sort -k1,1n -k2,2 |
   cut -d' ' -f2)
+
+rm -rf "$out/baseline"
+mkdir -p "$out/baseline/tests"
 
 proof_pid=""
 if [[ ${#proved_rows[@]} -gt 0 ]]; then
@@ -335,22 +343,24 @@ if [[ ${#proved_rows[@]} -gt 0 ]]; then
   proof_pid=$!
 fi
 
-# The baseline builds share the cores between them
-if [[ ${#configs[@]} -gt 0 ]]; then
-  per_build=$((jobs / ${#configs[@]}))
-  [[ $per_build -ge 1 ]] || per_build=1
-  for cfg in "${configs[@]}"; do
-    baseline_build "$cfg" "$per_build" &
-  done
-  wait
-fi
-[[ ${#tests[@]} -eq 0 ]] || pool baseline_test "${tests[@]}"
-for cfg in "${configs[@]}"; do
-  prune "$out/baseline/top_$cfg/build"
+# Each baseline build gets half the cores, because the rows wait for them
+baseline_pids=()
+per_build=$((jobs / 2 > 1 ? jobs / 2 : 1))
+for cfg in "${!tests_of_cfg[@]}"; do
+  mapfile -t cfg_tests < <(printf '%s' "${tests_of_cfg[$cfg]}" | sort -u)
+  baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &
+  baseline_pids+=($!)
 done
+if [[ ${#unit_tests[@]} -gt 0 ]]; then
+  mapfile -t unit_tests < <(printf '%s\n' "${unit_tests[@]}" | sort -u)
+  (for test in "${unit_tests[@]}"; do baseline_unit "$test"; done) &
+  baseline_pids+=($!)
+fi
 
 [[ ${#ranked[@]} -eq 0 ]] || pool mutant "${ranked[@]}"
-[[ -z $proof_pid ]] || wait "$proof_pid" || true
+for pid in "${baseline_pids[@]}" $proof_pid; do
+  wait "$pid" || true
+done
 
 # Summary
 {
