@@ -9,7 +9,7 @@ waived=dv/mutants/waived.txt
 equivalent=dv/mutants/equivalent.txt
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
-build_jobs=${MUTANT_BUILD_JOBS:-1}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 build_limit=${MUTANT_BUILD_LIMIT:-1800}
 
 # Rows: id unit file line class old new test
@@ -146,7 +146,7 @@ run_top() {
     echo time-out
   elif [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
     echo passed
-  elif grep -qE '^TEST FAILED|^ERROR test=|Assertion failed|%Error' "$log"; then
+  elif grep -qE '^TEST FAILED|^ERROR test=|Assertion failed' "$log"; then
     echo failed
   else
     echo crashed
@@ -161,10 +161,10 @@ run_unit() {
     echo time-out
   elif [[ $rc -eq 0 ]]; then
     echo passed
-  elif find "$dir/build" -name build.log -exec grep -lE '%Error|error:|\*\*\* .*Error' {} + 2>/dev/null |
-    grep -q .; then
+  elif grep -rqE --include=build.log '%Error|error:|\*\*\* .*Error' "$dir/build" 2>/dev/null; then
     echo no-build
-  elif grep -q '^FAIL ' "$log"; then
+  elif grep -q '^FAIL ' "$log" && grep -rqE --include='*.log' --exclude=build.log \
+    '^ERROR|MISMATCH|Assertion failed' "$dir/build"; then
     echo failed
   else
     echo crashed
@@ -217,10 +217,9 @@ baseline_done() {
   echo "baseline $1: $2 in $((SECONDS - $3)) s"
 }
 
-# First line of a log that names the failure
+# First line of the logs that names the failure
 kill_detail() {
-  grep -h -m1 -E 'MISMATCH|^ERROR|%Error|Assertion|hang:|TEST FAILED|^FAIL' "$@" 2>/dev/null | head -n 1 |
-    cut -c1-110 || true
+  grep -h -m1 -E 'MISMATCH|^ERROR|Assertion failed|hang:' "$@" 2>/dev/null | head -n 1 | cut -c1-110 || true
 }
 
 proof() {
@@ -247,8 +246,8 @@ mutant() {
     status=line-gone
     detail="no line with the old text in ${file_of[$id]}"
   elif [[ -n ${proof_of[$id]:-} ]]; then
+    test="eqy:${proof_of[$id]##*/}"
     status=$(proof "$id" "$dir")
-    detail="eqy, ${proof_of[$id]}"
   else
     while [[ ! -f $out/baseline/tests/$(test_key "$test") ]]; do
       sleep 5
@@ -272,7 +271,7 @@ mutant() {
         failed)
           status=killed
           mapfile -t logs < <(find "$dir/build" -name '*.log' ! -name build.log 2>/dev/null | sort)
-          detail=$(kill_detail "$dir/test.log" "${logs[@]}")
+          detail=$(kill_detail "${logs[@]}" "$dir/test.log")
           ;;
         passed)
           status=survived
@@ -337,30 +336,24 @@ mapfile -t ranked < <(for id in "${!rank_of[@]}"; do echo "${rank_of[$id]} $id";
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline/tests"
 
-proof_pid=""
 if [[ ${#proved_rows[@]} -gt 0 ]]; then
   pool mutant "${proved_rows[@]}" &
-  proof_pid=$!
 fi
 
 # Each baseline build gets half the cores, because the rows wait for them
-baseline_pids=()
 per_build=$((jobs / 2 > 1 ? jobs / 2 : 1))
 for cfg in "${!tests_of_cfg[@]}"; do
   mapfile -t cfg_tests < <(printf '%s' "${tests_of_cfg[$cfg]}" | sort -u)
   baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &
-  baseline_pids+=($!)
 done
 if [[ ${#unit_tests[@]} -gt 0 ]]; then
   mapfile -t unit_tests < <(printf '%s\n' "${unit_tests[@]}" | sort -u)
   (for test in "${unit_tests[@]}"; do baseline_unit "$test"; done) &
-  baseline_pids+=($!)
 fi
 
+# The pool's last wait also collects the baselines and the proofs
 [[ ${#ranked[@]} -eq 0 ]] || pool mutant "${ranked[@]}"
-for pid in "${baseline_pids[@]}" $proof_pid; do
-  wait "$pid" || true
-done
+wait
 
 # Summary
 {

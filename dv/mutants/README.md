@@ -35,6 +35,8 @@ The unmutated testbench is built once per size, and ccache then gives every
 copy the objects of the files the mutation leaves alone. For this the copies
 are built with `--output-groups 0`, because Verilator otherwise joins the C++
 files into as many groups as build jobs and one changed line recompiles a whole
-group. `MUTANT_JOBS` sets how many rows run at once (default `JOBS`), and
-`run.sh m07 m21` runs only the rows named. The verdicts are collected in
+group. `MUTANT_JOBS` sets how many rows run at once (default `JOBS`) and
+`MUTANT_BUILD_JOBS` the build jobs of each row (default 2). A mutation that
+changes the members of the model, as a signal tied to a constant can, still
+recompiles every file of its copy. `run.sh m07 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
