@@ -75,7 +75,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export NBF_VFLAGS="--output-groups 0"
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_MAXSIZE=8G
+  export OBJCACHE=ccache CCACHE_DIR=${MUTANT_CCACHE:-$out/ccache} CCACHE_MAXSIZE=8G
 else
   echo "note: ccache not found, every mutant copy compiles in full"
 fi

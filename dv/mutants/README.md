@@ -38,5 +38,7 @@ files into as many groups as build jobs and one changed line recompiles a whole
 group. `MUTANT_JOBS` sets how many rows run at once (default `JOBS`) and
 `MUTANT_BUILD_JOBS` the build jobs of each row (default 2). A mutation that
 changes the members of the model, as a signal tied to a constant can, still
-recompiles every file of its copy. `run.sh m07 m21` runs only the rows named. The verdicts are collected in
+recompiles every file of its copy. The cache lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a
+folder kept between runs, which saves the cold build of the unmutated
+testbench. `run.sh m07 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
