@@ -69,10 +69,10 @@ faults:
 coverage:
 	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
 
-# Planted test bugs of the units listed in dv/mutants/in_ci.txt
+# Planted test bugs, every row of dv/mutants/mutants.tsv
 .PHONY: mutants
 mutants:
-	MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh --ci
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -13,8 +13,10 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1
   --output-split 20000 --timescale 1ns/1ps +incdir+dv/tb)
 
-# Extra options from the caller, for example the coverage build
-read -r -a extra <<<"${NBF_TB_VFLAGS:-}"
+# Extra Verilator options from the caller, for example the coverage build, or
+# --output-groups 0 so that an object cache can reuse every file a small RTL
+# change leaves alone
+read -r -a extra <<<"${NBF_TB_VFLAGS:-} ${NBF_VFLAGS:-}"
 
 mkdir -p "$out/$cfg"
 verilator "${vflags[@]}" "${extra[@]}" -f rtl/nbf.f -f dv/tb/tb.f --top-module nbf_tb \
