@@ -19,7 +19,25 @@ LINT_FLAGS   := --lint-only -Wall
 
 all: ci
 
-ci: lint elab test mutants
+# The proofs run beside the simulations, because they are single threaded and
+# the longest takes about as long as the simulations
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j2 --output-sync=target formal ci-sim
+
+.PHONY: ci-sim
+ci-sim:
+	$(MAKE) test coverage mutants
+
+# Every testbench build shares one object cache, so the mutant copies and
+# their baselines reuse what the tests compiled
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       := ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 8G
+export MUTANT_CCACHE  ?= $(CCACHE_DIR)
+endif
+export NBF_VFLAGS ?= --output-groups 0
 
 # Lint: Verilator -Wall and slang on the product and the reduced build
 lint:
@@ -35,7 +53,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # Self-checking tests
-test: test-py test-unit test-top
+test: test-py test-unit test-top faults
 
 test-py:
 	python3 dv/tests/check_header.py
