@@ -74,3 +74,5 @@ export CORE_AREA = 25 25 1275 1125
 else
 export CORE_UTILIZATION = 40
 endif
+
+export POST_FINAL_REPORT_TCL = $(NBF_ROOT)/syn/pnr_signoff.tcl
