@@ -75,4 +75,6 @@ else
 export CORE_UTILIZATION = 40
 endif
 
+export PRE_CTS_TCL           = $(NBF_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(NBF_ROOT)/syn/pnr_repair.tcl
 export POST_FINAL_REPORT_TCL = $(NBF_ROOT)/syn/pnr_signoff.tcl
