@@ -75,3 +75,21 @@ NBF_NBEAM ?= 4
 synth:
 	NBF_NCH=$(NBF_NCH) NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
+
+# Layout unit by unit, one unit per run, outside CI
+UNIT      ?=
+PNR_UNITS := $(shell sed -n 's/^nbf_unit_\([a-z_]*\) .*/\1/p' syn/config.mk)
+
+.PHONY: pnr pnr-report
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  NBF_PNR_WORK=$(abspath $(BUILD))/pnr syn/pnr.sh $$unit || status=1; \
+	done; exit $$status
+
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
+
+# Gate-level check of the reduced netlist from make synth, outside CI
+.PHONY: gls
+gls:
+	NBF_SYN_WORK=$(abspath $(BUILD))/syn NBF_GLS_WORK=$(abspath $(BUILD))/gls JOBS=$(JOBS) syn/gls.sh

@@ -38,6 +38,10 @@ mkdir -p "$work"
 # The flow does not track config.mk or the included headers, so we always
 # start clean.
 if ((!sta_only)); then
+  git -C "$root" rev-parse HEAD >"$work/commit_${nickname}.txt"
+  if ! git -C "$root" diff --quiet HEAD -- rtl syn; then
+    echo "dirty" >>"$work/commit_${nickname}.txt"
+  fi
   "${flow[@]}" clean_synth >/dev/null
   "${flow[@]}" synth
 fi

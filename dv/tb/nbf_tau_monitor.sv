@@ -13,6 +13,7 @@ class nbf_tau_monitor;
   longint checks[MaxOffset];
   string first_miss[MaxOffset];
   int last_dead = -1;
+  bit off;
 
   function new(virtual nbf_probe_if vif, nbf_adc_driver adc);
     this.vif = vif;
@@ -21,6 +22,7 @@ class nbf_tau_monitor;
 
   function void load(nbf_line expected[$]);
     lines.delete();
+    if (off) return;
     foreach (expected[j])
     if (expected[j].valid && expected[j].len_eff > 0) lines.push_back(expected[j]);
   endfunction

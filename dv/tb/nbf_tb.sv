@@ -29,10 +29,15 @@ module nbf_tb;
   );
   nbf_probe_if probe (clk);
 
+`ifdef NBF_GLS
+  // The synthesized netlist has its sizes built in
+  nbf_top dut (
+`else
   nbf_top #(
       .NCH  (TbNch),
       .NBEAM(TbNbeam)
   ) dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (ctl.rst_n),
       .adc_data_i     (adc.adc_data),
@@ -70,7 +75,13 @@ module nbf_tb;
   );
 
   // Lane delays of the delay generator
+  // The netlist is flattened, so at gate level the lane delay check is off and
+  // only the scoreboard checks the output.
+`ifdef NBF_GLS
+  assign probe.lane_tau = '0;
+`else
   assign probe.lane_tau = dut.u_delay_gen.lane_tau_o;
+`endif
 
   // Edges from the release of rst_ni to the first rready, for the log
   initial begin
@@ -97,6 +108,10 @@ module nbf_tb;
     nbf_log::test = test;
     nbf_log::seed = seed;
     env = new(ctl, adc, apb, axi, axis, probe, test, seed);
+`ifdef NBF_GLS
+    env.taus.off = 1'b1;
+    nbf_log::info("gate-level netlist, lane delay check off");
+`endif
     if (!$value$plusargs("MODEL_ONLY=%d", env.model_only)) env.model_only = 1'b0;
     if (env.model_only && test != "case") void'($value$plusargs("OUT=%s", env.out_file));
     $display("Running %s seed %0d with %0d channels and %0d beams", test, seed, TbNch, TbNbeam);

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Gate-level check of the reduced netlist: a scoreboard test in Verilator and
+# reset from an unknown state in Icarus
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+nch=16
+nbeam=2
+nickname=nbf_${nch}x${nbeam}
+syn_work=${NBF_SYN_WORK:-$root/build/syn}
+out=${NBF_GLS_WORK:-$root/build/gls}
+jobs=${JOBS:-2}
+pdk=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
+netlist=$syn_work/results/ihp-sg13g2/$nickname/base/1_2_yosys.v
+record=$syn_work/commit_$nickname.txt
+tests=("clean_b2 4" "clean_b1 3")
+
+# Netlist from make synth on the RTL of this commit
+if [[ ! -f $netlist || ! -f $record ]]; then
+  echo "FAIL no netlist, run make synth NBF_NCH=$nch NBF_NBEAM=$nbeam first"
+  exit 1
+fi
+synth_commit=$(head -1 "$record")
+if grep -q dirty "$record" || ! git diff --quiet "$synth_commit" -- rtl; then
+  echo "FAIL netlist was built from other RTL than this work tree (commit $synth_commit)"
+  exit 1
+fi
+echo "netlist $netlist from commit $synth_commit"
+mkdir -p "$out"
+
+# Netlist for Verilator
+# Verilator cannot read the PDK cell models, so Yosys rebuilds every cell
+# from its Liberty function and flattens the netlist.
+yosys -q -l "$out/netlist.log" -p "
+  read_liberty -ignore_miss_func $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+  read_liberty -lib $(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib | tr '\n' ' ')
+  read_verilog $netlist
+  hierarchy -top nbf_top
+  flatten
+  opt_clean -purge
+  write_verilog -noattr $out/nbf_top_gates.v"
+
+# Scoreboard test
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1 \
+  --output-split 20000 --timescale 1ns/1ps +incdir+rtl +incdir+dv/tb \
+  -DNBF_GLS -DNBF_TB_NCH=$nch -DNBF_TB_NBEAM=$nbeam \
+  rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
+  "$out/nbf_top_gates.v" -f dv/tb/tb.f --top-module nbf_tb \
+  -Mdir "$out/verilator" -o Vnbf_tb >"$out/verilator.log" 2>&1 ||
+  { tail -40 "$out/verilator.log"; echo "FAIL Verilator build"; exit 1; }
+
+status=0
+for entry in "${tests[@]}"; do
+  read -r name seed <<<"$entry"
+  log=$out/${name}_$seed.log
+  rc=0
+  (cd "$out" && ./verilator/Vnbf_tb +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2) >"$log" 2>&1 || rc=$?
+  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+    echo "PASS $name $seed (gate level, Verilator)"
+  else
+    echo "FAIL $name $seed rc=$rc log=$log"
+    status=1
+  fi
+done
+
+# Reset from an unknown state
+rc=0
+iverilog -g2012 -gno-specify -DSYNTHESIS -I rtl -s nbf_gls_reset -o "$out/reset.vvp" \
+  rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
+  "$pdk/sg13g2_stdcell/verilog/sg13g2_udp.v" "$pdk/sg13g2_stdcell/verilog/sg13g2_stdcell.v" \
+  "$netlist" dv/gls/nbf_gls_reset.sv >"$out/iverilog.log" 2>&1 || rc=$?
+if [[ $rc -ne 0 ]]; then
+  grep -v 'sorry: ifnone' "$out/iverilog.log" | tail -20
+  echo "FAIL Icarus build"
+  exit 1
+fi
+vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 || rc=$?
+if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$out/reset.log"; then
+  echo "PASS reset from X (gate level, Icarus)"
+else
+  echo "FAIL reset from X rc=$rc log=$out/reset.log"
+  status=1
+fi
+grep -E 'checks of the control|ID register' "$out/reset.log" || true
+
+exit $status
