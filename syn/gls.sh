@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Gate-level check of the reduced netlist: a scoreboard test in Verilator and
-# reset from an unknown state in Icarus
+# Gate-level check of the reduced netlist: reset from an unknown state in
+# Icarus and a scoreboard test in Verilator
+# NBF_GLS_STEPS="reset" runs the first alone, which never counts as a pass.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,6 +16,7 @@ pdk=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
 netlist=$syn_work/results/ihp-sg13g2/$nickname/base/1_2_yosys.v
 record=$syn_work/commit_$nickname.txt
 tests=("clean_b2 4" "clean_b1 3")
+steps=${NBF_GLS_STEPS:-reset scoreboard}
 
 # Netlist from make synth on the RTL of this commit
 if [[ ! -f $netlist || ! -f $record ]]; then
@@ -28,62 +30,75 @@ if grep -q dirty "$record" || ! git diff --quiet "$synth_commit" -- rtl; then
 fi
 echo "netlist $netlist from commit $synth_commit"
 mkdir -p "$out"
-
-# Netlist for Verilator
-# Verilator cannot read the PDK cell models, so Yosys rebuilds every cell
-# from its Liberty function and flattens the netlist.
-yosys -q -l "$out/netlist.log" -p "
-  read_liberty -ignore_miss_func $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-  read_liberty -lib $(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib | tr '\n' ' ')
-  read_verilog $netlist
-  hierarchy -top nbf_top
-  flatten
-  opt_clean -purge
-  write_verilog -noattr $out/nbf_top_gates.v"
-
-# Scoreboard test
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1 \
-  --output-split 20000 --timescale 1ns/1ps +incdir+rtl +incdir+dv/tb \
-  -DNBF_GLS -DNBF_TB_NCH=$nch -DNBF_TB_NBEAM=$nbeam \
-  rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
-  "$out/nbf_top_gates.v" -f dv/tb/tb.f --top-module nbf_tb \
-  -Mdir "$out/verilator" -o Vnbf_tb >"$out/verilator.log" 2>&1 ||
-  { tail -40 "$out/verilator.log"; echo "FAIL Verilator build"; exit 1; }
-
 status=0
-for entry in "${tests[@]}"; do
-  read -r name seed <<<"$entry"
-  log=$out/${name}_$seed.log
+
+if [[ " $steps " == *" reset "* ]]; then
+  # Reset from an unknown state
   rc=0
-  (cd "$out" && ./verilator/Vnbf_tb +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2) >"$log" 2>&1 || rc=$?
-  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
-    echo "PASS $name $seed (gate level, Verilator)"
+  iverilog -g2012 -gno-specify -DSYNTHESIS -I rtl -s nbf_gls_reset -o "$out/reset.vvp" \
+    rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
+    "$pdk/sg13g2_stdcell/verilog/sg13g2_udp.v" "$pdk/sg13g2_stdcell/verilog/sg13g2_stdcell.v" \
+    "$netlist" dv/gls/nbf_gls_reset.sv >"$out/iverilog.log" 2>&1 || rc=$?
+  if [[ $rc -ne 0 ]]; then
+    grep -v 'sorry: ifnone' "$out/iverilog.log" | tail -20
+    echo "FAIL Icarus build"
+    status=1
   else
-    echo "FAIL $name $seed rc=$rc log=$log"
+    vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 || rc=$?
+    if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$out/reset.log"; then
+      echo "PASS reset from X (gate level, Icarus)"
+    else
+      echo "FAIL reset from X rc=$rc log=$out/reset.log"
+      status=1
+    fi
+    grep -E 'checks of the control|ID register' "$out/reset.log" || true
+  fi
+fi
+
+if [[ " $steps " == *" scoreboard "* ]]; then
+  # Netlist for Verilator
+  # Verilator cannot read the PDK cell models, so Yosys rebuilds every cell
+  # from its Liberty function and flattens the netlist.
+  yosys -q -l "$out/netlist.log" -p "
+    read_liberty -ignore_miss_func $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+    read_liberty -lib $(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib | tr '\n' ' ')
+    read_verilog $netlist
+    hierarchy -top nbf_top
+    flatten
+    opt_clean -purge
+    write_verilog -noattr $out/nbf_top_gates.v"
+
+  # Scoreboard test
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1 \
+    --output-split 20000 --timescale 1ns/1ps +incdir+rtl +incdir+dv/tb \
+    -DNBF_GLS -DNBF_TB_NCH=$nch -DNBF_TB_NBEAM=$nbeam \
+    rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
+    "$out/nbf_top_gates.v" -f dv/tb/tb.f --top-module nbf_tb \
+    -Mdir "$out/verilator" -o Vnbf_tb >"$out/verilator.log" 2>&1 ||
+    { tail -40 "$out/verilator.log"; echo "FAIL Verilator build"; exit 1; }
+
+  for entry in "${tests[@]}"; do
+    read -r name seed <<<"$entry"
+    log=$out/${name}_$seed.log
+    rc=0
+    (cd "$out" && ./verilator/Vnbf_tb +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2) >"$log" 2>&1 || rc=$?
+    if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+      echo "PASS $name $seed (gate level, Verilator)"
+    else
+      echo "FAIL $name $seed rc=$rc log=$log"
+      status=1
+    fi
+  done
+fi
+
+# A run without both checks is no pass
+for step in reset scoreboard; do
+  if [[ " $steps " != *" $step "* ]]; then
+    echo "NOT RUN $step"
     status=1
   fi
 done
-
-# Reset from an unknown state
-rc=0
-iverilog -g2012 -gno-specify -DSYNTHESIS -I rtl -s nbf_gls_reset -o "$out/reset.vvp" \
-  rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
-  "$pdk/sg13g2_stdcell/verilog/sg13g2_udp.v" "$pdk/sg13g2_stdcell/verilog/sg13g2_stdcell.v" \
-  "$netlist" dv/gls/nbf_gls_reset.sv >"$out/iverilog.log" 2>&1 || rc=$?
-if [[ $rc -ne 0 ]]; then
-  grep -v 'sorry: ifnone' "$out/iverilog.log" | tail -20
-  echo "FAIL Icarus build"
-  exit 1
-fi
-vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 || rc=$?
-if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$out/reset.log"; then
-  echo "PASS reset from X (gate level, Icarus)"
-else
-  echo "FAIL reset from X rc=$rc log=$out/reset.log"
-  status=1
-fi
-grep -E 'checks of the control|ID register' "$out/reset.log" || true
 
 exit $status
