@@ -5,18 +5,29 @@ set_clock_uncertainty 0.25 [get_clocks core_clock]
 
 # Port budgets
 # The logic outside the block gets at most a third of the period on either
-# side. The minimum delays stand for the shortest path outside. A unit laid
-# out alone gets the same budgets on the ports that join it to its neighbours.
+# side. The minimum delays stand for the shortest path outside.
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay  -max 3.5 -clock core_clock $inputs
-set_input_delay  -min 0.3 -clock core_clock $inputs
-set_output_delay -max 3.5 -clock core_clock [all_outputs]
-set_output_delay -min 0.3 -clock core_clock [all_outputs]
+set outputs [all_outputs]
 
-# Reset exception
-# At the top the pin only feeds the asynchronous reset of the two-flop
-# synchronizer, whose release is retimed inside the block, so no path from it
-# is timed. Inside a unit rst_ni is that synchronized reset and stays timed.
 if {[current_design] eq "nbf_top"} {
+  set_input_delay  -max 3.5 -clock core_clock $inputs
+  set_input_delay  -min 0.3 -clock core_clock $inputs
+  set_output_delay -max 3.5 -clock core_clock $outputs
+  set_output_delay -min 0.3 -clock core_clock $outputs
+
+  # Reset exception
+  # The pin only feeds the asynchronous reset of the two-flop synchronizer,
+  # whose release is retimed inside the block, so no path from it is timed.
   set_false_path -from [get_ports rst_ni]
+} else {
+  # Unit laid out alone
+  # Its neighbours are registers on the same clock tree, so the budgets are
+  # taken from the clock pin of one of its own registers. From the ideal clock
+  # the 0.5 ns tree delay would turn into hold buffers on every port-fed
+  # register. Inside a unit rst_ni is the synchronized reset and stays timed.
+  set reference [lindex [all_registers -clock_pins] 0]
+  set_input_delay  -max 3.5 -clock core_clock -reference_pin $reference $inputs
+  set_input_delay  -min 0.3 -clock core_clock -reference_pin $reference $inputs
+  set_output_delay -max 3.5 -clock core_clock -reference_pin $reference $outputs
+  set_output_delay -min 0.3 -clock core_clock -reference_pin $reference $outputs
 }
