@@ -295,3 +295,170 @@ product size:
 
 The summation trees and the channel counts grow with ``NCH`` and are the paths
 most likely to get longer at the product size. We could not check them there.
+
+Layout
+------
+
+The reduced build is about 300,000 cells after fanout repair, which is far
+more than the flow can route here in a working day (about 30,000 cells route
+in an hour). We therefore lay out the block unit by unit, each unit at the
+smallest size its parameters allow, with the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as synthesis. ``make pnr UNIT=<unit>`` runs one unit
+from RTL to a routed and filled layout in ``build/pnr/<unit>``, and ``make
+pnr`` runs every unit in turn. ``make pnr-report`` prints the summary table
+again from the flow's reports of the units already run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Size
+   * - ``stream_out``
+     - ``nbf_stream_out``
+     - no parameters
+   * - ``line_ctrl``
+     - ``nbf_line_ctrl``
+     - NCH = 2, NBEAM = 2
+   * - ``regs``
+     - ``nbf_regs``
+     - NCH = 2
+   * - ``ingest``
+     - ``nbf_ingest``
+     - NCH = 2
+   * - ``delay_gen``
+     - ``nbf_delay_gen``
+     - NCH = 2, NBEAM = 2
+   * - ``sum``
+     - ``nbf_sum``
+     - NCH = 2, NBEAM = 2
+   * - ``interp``
+     - ``nbf_interp``
+     - NCH = 2, NBEAM = 2
+   * - ``sample_mem``
+     - ``nbf_sample_mem``
+     - NCH = 2, NBEAM = 2, two 2P macros
+   * - ``table_fetch``
+     - ``nbf_table_fetch``
+     - NCH = 16, NBEAM = 2, eight 1P macros
+
+NCH = 2 is the smallest size at which every unit elaborates (the summation
+tree needs two inputs). The table fetch stays at NCH = 16 because its code
+rows are NCH bits wide and the smallest 1,024-word macro is 16 bits wide.
+
+A unit passes when every net is routed, the detailed router reports no DRC
+violation, and setup and hold slack are zero or more at both the slow
+(1.08 V, 125 C) and the fast (1.32 V, -40 C) corner after extraction. The
+summary script ``syn/pnr_report.py`` reads these figures from the flow's
+metrics (``6_report.json``, ``5_2_route.json``) and from
+``6_nbf_signoff.rpt``, which ``syn/pnr_signoff.tcl`` writes at the end of the
+flow with the slack per corner and the count of unrouted nets. A missing
+report or a line it cannot parse fails the unit.
+
+Constraints at unit level
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port of a unit gets the budgets of the top-level ports (3.5 ns max and
+0.3 ns min on either side), so a path between two units is covered by the
+output budget of one and the input budget of the other. The neighbours of a
+unit are registers on the same clock tree, so the budgets are taken from the
+clock pin of one of the unit's own registers (``-reference_pin``) rather than
+from the ideal clock. After clock tree synthesis the tree delay is about
+0.5 ns at the fast corner. Timed from the ideal clock, that delay had to be
+made up by hold buffers on every register fed from a port, and in the stream
+output those buffers then broke setup (-0.74 ns after global routing at the
+FIFO entries, which timing repair did not recover).
+
+``rst_ni`` of a unit is the synchronized reset and is timed like any other
+input. The false path from ``rst_ni`` and the budgets from the ideal clock
+apply to ``nbf_top`` only.
+
+Hold repair still adds a buffer to many short paths, because the 0.25 ns
+uncertainty also applies to hold and the flow repairs to a 0.2 ns margin.
+``syn/pnr_repair.tcl`` therefore raises the resizer's limit on new buffers
+from 20 % to 60 % of the cells. The first stream output run stopped at the
+default limit after 3,168 hold buffers.
+
+Power grid
+~~~~~~~~~~
+
+``syn/pdn.tcl`` adds a grid over the SRAM macros to the platform's grid. The
+macro supply pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` are Metal4 rails, so
+horizontal Metal5 stripes (2 um wide, 10 um pitch) cross them and connect to
+the TopMetal1 stripes of the core grid. Both ``VDD!`` and ``VDDARRAY!`` join
+the core ``VDD``. The macros keep a 10 um placement halo.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Only the stream output has been run so far, and it has not passed. The run
+below was started with ``make pnr UNIT=stream_out`` on commit ``bba29df``
+(three cores, on a shared machine).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Result
+   * - ``stream_out``
+     - 12,330 cells after synthesis, 21,159 after clock tree synthesis and
+       hold repair (5,323 hold buffers)
+     - setup -0.233 ns at the slow corner after global routing, hold
+       +0.205 ns; detailed routing not finished when this was written
+   * - ``line_ctrl``, ``regs``, ``ingest``, ``delay_gen``, ``sum``,
+       ``interp``, ``sample_mem``, ``table_fetch``
+     - not run
+     -
+
+The failing path of the stream output starts at ``tok_i`` (the line number of
+the token from the summation, bit 76) and ends at the FIFO entries
+(``u_out_fifo.mem_q[*][*]``). It compares the token's line number with
+``cur_line_q`` (``own_line``), decides ``fifo_push`` and decodes the write
+enable of the 32 entries, 12 cell levels after the 3.5 ns input budget plus a
+buffer tree for the fanout. A hold buffer (0.61 ns at the slow corner) sits
+on the same leg, because the entry's own feedback path needs it. The fix
+belongs in the RTL: registering the token and beat inputs of
+``nbf_stream_out`` takes the input budget out of this path.
+
+The power grid over the SRAM macros has not been through a run yet, because
+neither macro unit has been laid out.
+
+Gate-level check
+----------------
+
+``make gls`` checks the netlist of ``make synth NBF_NCH=16 NBF_NBEAM=2`` in
+two ways. The netlist must have been built from the RTL of the current work
+tree, which ``syn/synth.sh`` records in ``build/syn/commit_nbf_16x2.txt``.
+
+The scoreboard test runs the top-level testbench on the netlist in Verilator
+with ``NBF_GLS`` defined, once for each beam mode of the reduced build
+(``clean_b2`` seed 4 and ``clean_b1`` seed 3, two clean lines each). Verilator
+cannot read the PDK cell models, so Yosys rebuilds each cell from its Liberty
+function (``read_liberty -ignore_miss_func``), flattens the netlist and writes
+it out again. The SRAM macros are simulated by the behavioral models of
+``nbf_sram_1p`` and ``nbf_sram_2p`` behind the macro port names
+(``dv/gls/nbf_sram_models.sv``). Because the netlist is flat, the testbench
+cannot probe the lane delays of the delay generator, so that check is off at
+gate level and the scoreboard alone checks the output.
+
+The reset check (``dv/gls/nbf_gls_reset.sv``) runs the netlist in Icarus with
+the PDK cell models (``-gno-specify``), so every flop starts unknown. It
+asserts ``rst_ni`` for eight cycles, releases it, runs 200 cycles with idle
+inputs and then reads the ID register. It fails if any of ``pready_o``,
+``pslverr_o``, ``irq_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``,
+``m_axis_tvalid_o`` and ``m_axis_tlast_o`` is unknown at any falling edge
+from the second cycle of reset on, or if the ID read does not return
+0x4E42_4631.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gls`` has not yet run on a netlist. The first reduced synthesis for it
+was stopped by a signal after 47 minutes, inside abc, and the second had not
+finished when this was written. The Verilator half will be slow. Converting
+the 12,330-cell netlist of the stream output alone took Verilator 50 s of its
+own passes and 4.6 minutes in all with two compile jobs, and the reduced
+netlist is about 45 times larger. ``NBF_GLS_STEPS=reset make gls`` runs the
+Icarus reset check alone, which reports the scoreboard test as not run and
+fails.
