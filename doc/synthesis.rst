@@ -306,7 +306,7 @@ smallest size its parameters allow, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as synthesis. ``make pnr UNIT=<unit>`` runs one unit
 from RTL to a routed and filled layout in ``build/pnr/<unit>``, and ``make
 pnr`` runs every unit in turn. ``make pnr-report`` prints the summary table
-again from the flow's reports of the units already run.
+again from the flow's reports, and a unit without reports shows as failed.
 
 .. list-table::
    :header-rows: 1
