@@ -454,11 +454,21 @@ from the second cycle of reset on, or if the ID read does not return
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls`` has not yet run on a netlist. The first reduced synthesis for it
-was stopped by a signal after 47 minutes, inside abc, and the second had not
-finished when this was written. The Verilator half will be slow. Converting
-the 12,330-cell netlist of the stream output alone took Verilator 50 s of its
-own passes and 4.6 minutes in all with two compile jobs, and the reduced
-netlist is about 45 times larger. ``NBF_GLS_STEPS=reset make gls`` runs the
-Icarus reset check alone, which reports the scoreboard test as not run and
-fails.
+The first reduced synthesis for this check was stopped by a signal after 47
+minutes, inside abc. The second, ``make synth NBF_NCH=16 NBF_NBEAM=2`` on
+commit ``41c44c8``, wrote its netlist after about 66 minutes on the shared
+machine.
+
+``NBF_GLS_STEPS=reset make gls`` then ran the Icarus reset check on that
+netlist, and it fails. ``m_axis_tlast_o`` is unknown at all 215 checks, in
+reset and for the 200 cycles after it, while ``m_axis_tvalid_o`` is low. The
+other six control outputs are known from the second cycle of reset on, and
+the ID register reads 0x4E42_4631 at gate level. ``tlast`` comes from the
+head entry of the output FIFO, whose storage is not reset, so it is unknown
+until the first beat is written. Driving ``m_axis_tlast_o`` low while
+``m_axis_tvalid_o`` is low would fix it.
+
+The Verilator scoreboard test has not run. It will be slow. Converting the
+12,330-cell netlist of the stream output alone took Verilator 50 s of its own
+passes and 4.6 minutes in all with two compile jobs, and the reduced netlist
+is about 45 times larger.
