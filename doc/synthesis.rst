@@ -404,8 +404,9 @@ below was started with ``make pnr UNIT=stream_out`` on commit ``bba29df``
    * - ``stream_out``
      - 12,330 cells after synthesis, 21,159 after clock tree synthesis and
        hold repair (5,323 hold buffers)
-     - setup -0.233 ns at the slow corner after global routing, hold
-       +0.205 ns; detailed routing not finished when this was written
+     - failed setup, -0.233 ns at the slow corner after global routing
+       (hold +0.205 ns). Detailed routing was unfinished, with 8,763
+       violations after its first iteration, when the run was stopped
    * - ``line_ctrl``, ``regs``, ``ingest``, ``delay_gen``, ``sum``,
        ``interp``, ``sample_mem``, ``table_fetch``
      - not run
