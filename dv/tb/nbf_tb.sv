@@ -29,10 +29,15 @@ module nbf_tb;
   );
   nbf_probe_if probe (clk);
 
+`ifdef NBF_GLS
+  // The synthesized netlist has its sizes built in
+  nbf_top dut (
+`else
   nbf_top #(
       .NCH  (TbNch),
       .NBEAM(TbNbeam)
   ) dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (ctl.rst_n),
       .adc_data_i     (adc.adc_data),
@@ -78,16 +83,29 @@ module nbf_tb;
   );
 
   // Lane delays of the delay generator
+  // The netlist is flattened, so at gate level the lane delay check is off and
+  // only the scoreboard checks the output.
+`ifdef NBF_GLS
+  assign probe.lane_tau = '0;
+`else
   assign probe.lane_tau = dut.u_delay_gen.lane_tau_o;
+`endif
 
-  // Frame commit against the fetch start
+  // Frame commit against the fetch start, and entries held in the line queue.
+  // The tests that read these probes do not run at gate level.
+`ifdef NBF_GLS
+  assign probe.commit = 1'b0;
+  assign probe.activate = 1'b0;
+  assign probe.fetch_start = 1'b0;
+  assign probe.fetch_addr = '0;
+  assign probe.line_queue_count = '0;
+`else
   assign probe.commit = dut.reg_commit;
   assign probe.activate = dut.tf_activate;
   assign probe.fetch_start = dut.tf_start;
   assign probe.fetch_addr = dut.tf_addr;
-
-  // Entries held in the line queue
   assign probe.line_queue_count = dut.u_line_ctrl.queue_count;
+`endif
 
   // Edges from the release of rst_ni to the first rready, for the log
   initial begin
@@ -115,6 +133,10 @@ module nbf_tb;
     nbf_log::seed = seed;
     env = new(ctl, adc, apb, axi, axis, probe, test, seed);
     u_cover.env = env;
+`ifdef NBF_GLS
+    env.taus.off = 1'b1;
+    nbf_log::info("gate-level netlist, lane delay check off");
+`endif
     if (!$value$plusargs("MODEL_ONLY=%d", env.model_only)) env.model_only = 1'b0;
     if (env.model_only && test != "case") void'($value$plusargs("OUT=%s", env.out_file));
     $display("Running %s seed %0d with %0d channels and %0d beams", test, seed, TbNch, TbNbeam);
