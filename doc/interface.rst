@@ -489,6 +489,8 @@ Output stream
      - high on end-of-line beats only
 
 A valid line gives one data beat per output index, then its end-of-line beat.
+While ``m_axis_tvalid_o`` is low, ``m_axis_tlast_o`` and ``m_axis_tuser_o``
+are low, also right after reset. ``m_axis_tdata_o`` is undefined then.
 ``SAT`` and ``NOCH`` on a data beat report that output index over all beams
 in use. The output FIFO holds 32 beats. End-of-line records wait in a line
 status queue of 8 entries. When that queue is full, further records are merged

@@ -276,14 +276,16 @@ module nbf_stream_out
   );
 
   // AXI4-Stream
+  // The FIFO storage has no reset, so we hold TLAST and TUSER low while no
+  // beat is offered. Otherwise they leave reset unknown.
   assign m_axis_tvalid_o = !fifo_empty;
   assign m_axis_tdata_o  = fifo_head.data;
-  assign m_axis_tlast_o  = fifo_head.eol;
+  assign m_axis_tlast_o  = m_axis_tvalid_o && fifo_head.eol;
   always_comb begin
     m_axis_tuser_o            = '0;
-    m_axis_tuser_o[TuserEol]  = fifo_head.eol;
-    m_axis_tuser_o[TuserSat]  = fifo_head.sat;
-    m_axis_tuser_o[TuserNoch] = fifo_head.noch;
+    m_axis_tuser_o[TuserEol]  = m_axis_tvalid_o && fifo_head.eol;
+    m_axis_tuser_o[TuserSat]  = m_axis_tvalid_o && fifo_head.sat;
+    m_axis_tuser_o[TuserNoch] = m_axis_tvalid_o && fifo_head.noch;
   end
   assign fifo_pop = m_axis_tvalid_o && m_axis_tready_i;
 
