@@ -466,7 +466,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.stim.fill_noise(rng, 6000);
     if (f.tables[0].word_count() != 214) nbf_log::error("table_axi_bursts: table size");
 
-    // Bad and clean tables alternate, and beats past the last word are ignored
+    // Bad and clean tables alternate, and words past the last one are never requested
     begin
       int j = 0;
       foreach (at[k]) begin
@@ -503,14 +503,15 @@ class nbf_tests_errors extends nbf_tests_faults;
     check_plan("table_axi_bursts", expected);
     env.run(1'b0);
 
-    // The beats past the last word must really have been on the bus
+    // A fetch never requests a word past the table's last one, so the error
+    // responses planted there must stay unread
     if (!env.model_only) begin
       foreach (at[k]) begin
         if (at[k] >= 214) begin
           int j = 2 * 6 + (k - 6);
-          if (!env.mem.delivered_at.exists(table_addr(f, j) + 32'(8 * at[k])))
+          if (env.mem.delivered_at.exists(table_addr(f, j) + 32'(8 * at[k])))
             nbf_log::error($sformatf(
-                           "table_axi_bursts: word %0d past the end of table %0d never read, case not run",
+                           "table_axi_bursts: word %0d past the end of table %0d was read",
                            at[k],
                            j
                            ));

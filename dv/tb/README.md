@@ -118,7 +118,7 @@ where the test does not need the full array.
 | `crc_edge` | the last table word arrives 3 periods before the swap (clean) or 2, 1 and 0 periods before and 1 after it (`TABLE_NOT_READY`), and a word held past the swap leaves bursts outstanding; every following line is clean |
 | `late_first_trigger` | three distinct tables, the first trigger 6,000 periods after the commit, table 1 not requested before line 0's swap |
 | `table_crc_words` | one flipped bit in the header, a parameter, a boundary, a stored code, an unused code word and the CRC word each give `TABLE_CRC`, and every following line is clean |
-| `table_axi_bursts` | SLVERR and DECERR on the first, last and middle beats of the first, middle and last bursts give `TABLE_AXI`, error responses on beats past the last word are ignored, and a table starting two words below a 512-byte boundary is checked too |
+| `table_axi_bursts` | SLVERR and DECERR on the first, last and middle beats of the first, middle and last bursts give `TABLE_AXI`, error responses planted past the last word are never read, because no fetch requests them, and a table starting two words below a 512-byte boundary is checked too |
 | `axi_large` | DECERR on the CRC word in the last burst and SLVERR in a middle burst of 2,338-word tables, each fetched while the previous line runs, with clean lines after them |
 | `table_fields` | every header and field check at its limit (513 segments, word count off by one, beam count, half flag, first channel, width, tag, initial delay 7,696, units 0, 5 and 7, boundary 0, equal and decreasing, code 3), an error response on the beat of a field error or a CRC mismatch giving both flags, and the accepted limits (initial delays 0 and 7,695, code 3 in unused fields, boundary 16,383, start sample 16,383) |
 | `fifo_backpressure` | a 28-period stall is absorbed, a 40-period stall truncates with exactly 32 beats delivered after it began, and a line whose samples are written during a long stall is clean |
