@@ -29,37 +29,73 @@ flow=(make --no-print-directory -C "$work" -f "$flow_home/Makefile"
   NUM_CORES="$cores")
 
 results=$work/results/ihp-sg13g2/$nickname/base
+joined=$work/results/ihp-sg13g2/$nickname/joined
 reports=$work/reports/ihp-sg13g2/$nickname/base
 logs=$work/logs/ihp-sg13g2/$nickname/base
 summary=$work/summary_${nickname}.txt
 mkdir -p "$work"
 
-# Synthesis
-# The flow does not track config.mk or the included headers, so we always
-# start clean.
+flow_var() {
+  "${flow[@]}" "print-$1" | sed -n "s/^$1: //p"
+}
+
+# Leaf modules
+# Every channel and lane instance of these modules is the same logic, but the
+# SystemVerilog frontend names each instance apart, so the flow would map
+# each one again. We map each leaf once as its own design, keep it as a black
+# box in the top, and join the netlists before timing.
+leaves=(${NBF_SYN_LEAVES-nbf_interp_engine nbf_delay_lane nbf_lane_reader})
+
+# The flow does not track config.mk or the included headers, so every run
+# starts clean.
 if ((!sta_only)); then
   git -C "$root" rev-parse HEAD >"$work/commit_${nickname}.txt"
   if ! git -C "$root" diff --quiet HEAD -- rtl syn; then
     echo "dirty" >>"$work/commit_${nickname}.txt"
   fi
+  start=$SECONDS
+  pids=()
+  for leaf in "${leaves[@]}"; do
+    ("${flow[@]}" NUM_CORES=1 DESIGN_NAME="$leaf" DESIGN_NICKNAME="${nickname}_$leaf" \
+      SYNTH_SLANG_ARGS= clean_synth >/dev/null
+    "${flow[@]}" NUM_CORES=1 DESIGN_NAME="$leaf" DESIGN_NICKNAME="${nickname}_$leaf" \
+      SYNTH_SLANG_ARGS= "$work/results/ihp-sg13g2/${nickname}_$leaf/base/1_2_yosys.v" \
+      >"$work/synth_$leaf.log" 2>&1) &
+    pids+=($!)
+  done
   "${flow[@]}" clean_synth >/dev/null
-  "${flow[@]}" synth
+  "${flow[@]}" SYNTH_BLACKBOXES="${leaves[*]}" "$results/1_2_yosys.v"
+  for pid in "${pids[@]}"; do
+    wait "$pid" || { echo "leaf synthesis failed, see $work/synth_*.log"; exit 1; }
+  done
+  echo $((SECONDS - start)) >"$work/seconds_${nickname}.txt"
+
 fi
 
-# Run time of the three synthesis steps, from the flow's own logs
-synth_seconds=$(awk '/^Elapsed time:/ {
-    split($3, field, /[:[]/)
-    n = 0
-    for (i = 1; i in field && field[i] ~ /^[0-9.]+$/; i++) n = n * 60 + field[i]
-    total += n
-  } END { printf "%d", total }' "$logs"/1_*.log)
+# One database of the whole netlist for timing
+mkdir -p "$joined"
+"$root/syn/strip_leaf_params.py" "${leaves[*]}" "$results/1_2_yosys.v" "$joined/nbf_top.v"
+netlists=("$joined/nbf_top.v")
+for leaf in "${leaves[@]}"; do
+  netlists+=("$work/results/ihp-sg13g2/${nickname}_$leaf/base/1_2_yosys.v")
+done
+cat "${netlists[@]}" >"$joined/nbf_top_joined.v"
+cp "$results/1_2_yosys.sdc" "$joined/1_synth.sdc"
+NBF_LINK_LEFS="$(flow_var TECH_LEF) $(flow_var SC_LEF) $(flow_var ADDITIONAL_LEFS)" \
+  NBF_LINK_LIBS="$(flow_var SLOW_LIB_FILES)" \
+  NBF_LINK_NETLISTS="${netlists[*]}" \
+  NBF_LINK_DB="$joined/1_synth.odb" \
+  openroad -no_init -no_splash -exit -log "$joined/link.log" "$root/syn/link_leaves.tcl" >/dev/null
+
+# Wall time of the synthesis runs
+synth_seconds=$(cat "$work/seconds_${nickname}.txt")
 
 # Static timing
 mkdir -p "$reports"
-slow_libs=$("${flow[@]}" print-SLOW_LIB_FILES | sed -n 's/^SLOW_LIB_FILES: //p')
-fast_libs=$("${flow[@]}" print-FAST_LIB_FILES | sed -n 's/^FAST_LIB_FILES: //p')
+slow_libs=$(flow_var SLOW_LIB_FILES)
+fast_libs=$(flow_var FAST_LIB_FILES)
 
-NBF_SYN_RESULTS=$results \
+NBF_SYN_RESULTS=$joined \
   NBF_SYN_SUMMARY=$summary \
   NBF_SYN_CONFIG="NCH=$nch NBEAM=$nbeam" \
   NBF_SYN_SECONDS=$synth_seconds \
