@@ -71,6 +71,10 @@ module nbf_line_ctrl
   localparam int unsigned RepW = 15;
   localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
   localparam logic [RepW-1:0] RepMax = '1;
+  // Each rejected table of an untriggered line holds a descriptor until its trigger, so the
+  // fetch can run at most this many lines ahead and then waits for a trigger or retirement
+  localparam int unsigned PendDepth = 4;
+  localparam int unsigned PendCountW = $clog2(PendDepth + 1);
   // A non-empty line leaves at most LAG - GAP + 2 periods after the next trigger, and those
   // triggers are at least GAP + 1 periods apart, so at most this many entries are ever in use
   localparam int unsigned QueueBound = 2 + (Lag - Gap + 2) / (Gap + 1);
@@ -98,7 +102,7 @@ module nbf_line_ctrl
     logic done;
   } entry_t;
 
-  // Untriggered line whose fetch has started
+  // Untriggered line whose fetch has started, oldest first
   typedef struct packed {
     logic valid;
     logic decided;
@@ -131,7 +135,12 @@ module nbf_line_ctrl
   logic [LineW-1:0] next_line;
 
   // Table fetch
-  pending_t pend_q, pend_d;
+  pending_t pend_q[PendDepth];
+  pending_t pend_d[PendDepth];
+  pending_t pend_head;
+  logic [PendCountW-1:0] pend_count;
+  logic pend_full;
+  logic pend_good;
   logic fetch_running_q, fetch_running_d;
   logic [LineW-1:0] fetch_tag_q, fetch_tag_d;
   logic [1:0] fetch_age_q, fetch_age_d;
@@ -216,6 +225,14 @@ module nbf_line_ctrl
   assign retire_room = retire_merge || (queue_count < QueuePtrW'(LineQueueDepth));
 
   always_comb begin
+    pend_count = '0;
+    for (int i = 0; i < PendDepth; i++) begin
+      pend_count += PendCountW'(pend_q[i].valid);
+    end
+  end
+  assign pend_full = pend_q[PendDepth-1].valid;
+
+  always_comb begin
     table_take        = 1'b0;
     queue_d           = queue_q;
     head_d            = head_q;
@@ -225,6 +242,8 @@ module nbf_line_ctrl
     last_trig_valid_d = last_trig_valid_q;
     last_trig_ptr_d   = last_trig_ptr_q;
     pend_d            = pend_q;
+    pend_head         = '0;
+    pend_good         = 1'b0;
     fetch_running_d   = fetch_running_q;
     fetch_tag_d       = fetch_tag_q;
     fetch_age_d       = fetch_age_q;
@@ -274,10 +293,14 @@ module nbf_line_ctrl
         good_tag_d   = tf_result_i.tag;
       end
       if (fetch_ptr_q == tail_q) begin
-        pend_d.decided    = 1'b1;
-        pend_d.err_crc    = tf_result_i.err_crc;
-        pend_d.err_axi    = tf_result_i.err_axi;
-        pend_d.err_format = tf_result_i.err_format;
+        for (int i = 0; i < PendDepth; i++) begin
+          if (pend_q[i].valid && !pend_q[i].decided) begin
+            pend_d[i].decided    = 1'b1;
+            pend_d[i].err_crc    = tf_result_i.err_crc;
+            pend_d[i].err_axi    = tf_result_i.err_axi;
+            pend_d[i].err_format = tf_result_i.err_format;
+          end
+        end
       end else begin
         queue_d[fetch_idx].table_open                = 1'b0;
         queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
@@ -287,16 +310,20 @@ module nbf_line_ctrl
       end
     end
 
-    // Commit and stop drop the table of the untriggered line
+    // Commit and stop drop the tables of the untriggered lines
     if (commit_i || stop_i) begin
       if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
         fetch_running_d = 1'b0;
         tf_cancel_d     = 1'b1;
       end
-      if (good_valid_d && (good_tag_d == next_line)) begin
+      for (int i = 0; i < PendDepth; i++) begin
+        pend_good |= pend_d[i].valid && pend_d[i].decided &&
+                     !(pend_d[i].err_crc || pend_d[i].err_axi || pend_d[i].err_format);
+      end
+      if (pend_good) begin
         good_valid_d = 1'b0;
       end
-      pend_d = '0;
+      pend_d = '{default: '0};
     end
 
     if (phase_i) begin
@@ -378,17 +405,18 @@ module nbf_line_ctrl
           end
         end
 
-        // New line from the pending descriptor, or from the frame
+        // New line from the oldest pending descriptor, or from the frame
+        pend_head              = pend_d[0];
         new_entry.line_no      = next_line;
         new_entry.w0           = period_i;
         new_entry.swap_pending = 1'b1;
-        if (pend_d.valid) begin
-          new_entry.cfg                       = pend_d.cfg;
-          new_entry.addr                      = pend_d.addr;
-          new_entry.status.flags.table_crc    = pend_d.err_crc;
-          new_entry.status.flags.table_axi    = pend_d.err_axi;
-          new_entry.status.flags.table_format = pend_d.err_format;
-          push_open                           = !pend_d.decided;
+        if (pend_head.valid) begin
+          new_entry.cfg                       = pend_head.cfg;
+          new_entry.addr                      = pend_head.addr;
+          new_entry.status.flags.table_crc    = pend_head.err_crc;
+          new_entry.status.flags.table_axi    = pend_head.err_axi;
+          new_entry.status.flags.table_format = pend_head.err_format;
+          push_open                           = !pend_head.decided;
         end else begin
           new_entry.cfg  = frame_cfg_next;
           new_entry.addr = table_addr_next;
@@ -397,7 +425,7 @@ module nbf_line_ctrl
         end
 
         // Too little time left before the swap to finish the fetch
-        early_cancel = pend_d.valid && !pend_d.decided && fetch_running_d &&
+        early_cancel = pend_head.valid && !pend_head.decided && fetch_running_d &&
                        (fetch_age_q == 2'd3) && tf_hdr_seen_i &&
                        (tf_remaining_i > WordsW'(CancelWords));
         if (early_cancel) begin
@@ -411,13 +439,17 @@ module nbf_line_ctrl
         if (!push_open && (fetch_ptr_d == push_ptr)) begin
           fetch_ptr_d = push_ptr + 1'b1;
         end
-        pend_d            = '0;
-        last_trig_valid_d = 1'b1;
-        last_trig_ptr_d   = push_ptr;
+        for (int i = 0; i < PendDepth - 1; i++) begin
+          pend_d[i] = pend_d[i+1];
+        end
+        pend_d[PendDepth-1] = '0;
+        last_trig_valid_d   = 1'b1;
+        last_trig_ptr_d     = push_ptr;
       end else if (retire_event) begin
-        // Retirement of the untriggered line
-        if (pend_d.valid) begin
-          if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
+        // Retirement of the oldest untriggered line
+        pend_head = pend_d[0];
+        if (pend_head.valid) begin
+          if (!pend_head.decided && fetch_running_d && (fetch_ptr_d == tail_q)) begin
             fetch_running_d = 1'b0;
             tf_cancel_d     = 1'b1;
           end
@@ -439,7 +471,10 @@ module nbf_line_ctrl
             fetch_ptr_d = tail_q + 1'b1;
           end
         end
-        pend_d = '0;
+        for (int i = 0; i < PendDepth - 1; i++) begin
+          pend_d[i] = pend_d[i+1];
+        end
+        pend_d[PendDepth-1] = '0;
       end
     end
 
@@ -453,16 +488,21 @@ module nbf_line_ctrl
           tf_cfg_d   = queue_q[fetch_idx].cfg;
           tf_tag_d   = queue_q[fetch_idx].line_no;
         end
-      end else if (frame_active && !pend_q.valid && !table_step) begin
-        tf_start_d   = 1'b1;
-        tf_addr_d    = {table_addr, AddrLsb'(0)};
-        tf_cfg_d     = frame_cfg;
-        tf_tag_d     = next_line;
-        pend_d       = '0;
-        pend_d.valid = 1'b1;
-        pend_d.cfg   = frame_cfg;
-        pend_d.addr  = table_addr;
-        table_take   = 1'b1;
+      end else if (frame_active && !pend_full && !table_step) begin
+        // Rejected untriggered lines keep their descriptors, so this line's number is past them
+        tf_start_d = 1'b1;
+        tf_addr_d  = {table_addr, AddrLsb'(0)};
+        tf_cfg_d   = frame_cfg;
+        tf_tag_d   = next_line + LineW'(pend_count);
+        for (int i = 0; i < PendDepth; i++) begin
+          if (PendCountW'(i) == pend_count) begin
+            pend_d[i]       = '0;
+            pend_d[i].valid = 1'b1;
+            pend_d[i].cfg   = frame_cfg;
+            pend_d[i].addr  = table_addr;
+          end
+        end
+        table_take = 1'b1;
       end
     end
     if (tf_start_d) begin
@@ -494,7 +534,7 @@ module nbf_line_ctrl
       fetch_ptr_q       <= '0;
       last_trig_valid_q <= 1'b0;
       last_trig_ptr_q   <= '0;
-      pend_q            <= '0;
+      pend_q            <= '{default: '0};
       fetch_running_q   <= 1'b0;
       fetch_tag_q       <= '0;
       fetch_age_q       <= '0;
@@ -656,9 +696,18 @@ module nbf_line_ctrl
   `NBF_ASSERT(
       FetchOwnsEntry,
       !(fetch_running_q && (fetch_ptr_q != tail_q)) || (queue_q[fetch_idx].table_open && (queue_q[fetch_idx].line_no == fetch_tag_q)))
-  `NBF_ASSERT(
-      PendingFetchRuns,
-      !(pend_q.valid && !pend_q.decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line)))
+  `NBF_ASSERT(PendingHeldAtTail, (pend_count == '0) || (fetch_ptr_q == tail_q))
+
+  for (genvar i = 0; i < PendDepth; i++) begin : g_pend_check
+    `NBF_ASSERT(PendingFetchRuns,
+                !(pend_q[i].valid && !pend_q[i].decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line + LineW'(i))))
+    if (i + 1 < PendDepth) begin : g_older
+      // Only the newest descriptor can be open or good, the older ones were rejected
+      `NBF_ASSERT(PendingCompact, !pend_q[i+1].valid || pend_q[i].valid)
+      `NBF_ASSERT(PendingOlderRejected,
+                  !pend_q[i+1].valid || (pend_q[i].decided && (pend_q[i].err_crc || pend_q[i].err_axi || pend_q[i].err_format)))
+    end
+  end
   `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
   `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
   `NBF_ASSERT(TailRunsEmptyFree,
