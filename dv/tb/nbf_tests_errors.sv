@@ -25,6 +25,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "random_errors": random_errors();
       "axi_large": axi_large();
       "rejected_prefetch": rejected_prefetch();
+      "rejected_chain": rejected_chain();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -1066,6 +1067,61 @@ class nbf_tests_errors extends nbf_tests_faults;
                        "rejected_prefetch: table 2 requested at cycle %0d, table 1 rejected at cycle %0d",
                        request,
                        rejected_at
+                       ));
+    end
+    env.finish();
+  endtask
+
+  // Four rejected tables ahead of the triggers fill the descriptors, and the fifth fetch waits
+  task rejected_chain();
+    int len = 300;
+    int w[6] = '{40, 1500, 1900, 2300, 2700, 3100};
+    longint rejected_at[5];
+    longint request[6];
+    bit [15:0] axi = 16'(1 << FlagTableAxi);
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 7; k++) f.tables.push_back(random_table(f, 40));
+    setup(f, w[5] + len + int'(Lag) + 700);
+    env.stim.fill_noise(rng, 8000);
+
+    for (int k = 1; k <= 4; k++) env.mem.resp_map[table_addr(f, k)] = k % 2 == 1 ? 2'b11 : 2'b10;
+    foreach (w[k]) void'(env.plan_trigger(w[k]));
+    env.evaluate();
+    expected = '{0, axi, axi, axi, axi, 0};
+    check_plan("rejected_chain", expected);
+    env.run(1'b0);
+    if (!env.model_only) begin
+      for (int k = 1; k <= 5; k++) begin
+        request[k] = env.mem.ar_at.exists(table_addr(f, k)) ? env.mem.ar_at[table_addr(f, k)] : -1;
+        rejected_at[k-1] = env.mem.delivered_at.exists(table_addr(f, k - 1)) ?
+            env.mem.delivered_at[table_addr(f, k - 1)] : -1;
+        nbf_log::info($sformatf("rejected_chain: table %0d requested at index %0d", k,
+                                (request[k] - env.adc.base) / 2));
+      end
+
+      // Tables 2 to 4 follow each rejection at once
+      for (int k = 2; k <= 4; k++) begin
+        if (rejected_at[k-1] < 0 || request[k] < rejected_at[k-1]
+            || request[k] > rejected_at[k-1] + 2 * longint'(env.mem.latency) + 16)
+          nbf_log::error($sformatf(
+                         "rejected_chain: table %0d requested at cycle %0d, table %0d rejected at cycle %0d",
+                         k,
+                         request[k],
+                         k - 1,
+                         rejected_at[k-1]
+                         ));
+      end
+
+      // Table 5 waits for line 1's trigger to free a descriptor
+      if (request[5] < env.adc.base + 2 * longint'(w[1])
+          || request[5] > env.adc.base + 2 * longint'(w[1]) + 32)
+        nbf_log::error($sformatf(
+                       "rejected_chain: table 5 requested at index %0d, line 1 triggered at %0d",
+                       (request[5] - env.adc.base) / 2,
+                       w[1]
                        ));
     end
     env.finish();
