@@ -206,3 +206,14 @@ Later findings
      - ``queue_worst`` (peak 30 entries, 752 end-of-line beats for 752
        lines)
      - passes
+   * - A table rejected on its header long before its line's trigger. Line
+       control kept one descriptor for the untriggered line, and the rejected
+       table held it until the trigger, so the next table (1,834 words) was
+       requested 440 periods late and its line ended ``TABLE_NOT_READY``.
+     - major
+     - Line control holds up to four descriptors of untriggered lines, oldest
+       first. Only the newest can be running or good, and each trigger or
+       retirement takes the oldest, so the next fetch starts as soon as a
+       table is rejected.
+     - ``rejected_prefetch``, ``empty_rejected``
+     - passes

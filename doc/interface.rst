@@ -356,6 +356,10 @@ like a cancelled one, so later checks are not reported. A CRC mismatch can
 only be found at the last word. A table that is rejected frees its buffer,
 and the next table's fetch starts at once.
 
+The fetch can run up to four lines ahead of the triggers. When the tables of
+four untriggered lines have all been rejected, the next fetch waits until a
+trigger or a retirement takes the oldest of those lines.
+
 Table format
 ~~~~~~~~~~~~
 
