@@ -215,5 +215,6 @@ Later findings
        first. Only the newest can be running or good, and each trigger or
        retirement takes the oldest, so the next fetch starts as soon as a
        table is rejected.
-     - ``rejected_prefetch``, ``rejected_chain``, ``empty_rejected``
+     - ``rejected_prefetch``, ``rejected_chain``, ``rejected_held``,
+       ``empty_rejected``
      - passes

@@ -26,6 +26,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "axi_large": axi_large();
       "rejected_prefetch": rejected_prefetch();
       "rejected_chain": rejected_chain();
+      "rejected_held": rejected_held();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -1097,9 +1098,11 @@ class nbf_tests_errors extends nbf_tests_faults;
       for (int k = 1; k <= 5; k++) begin
         request[k] = env.mem.ar_at.exists(table_addr(f, k)) ? env.mem.ar_at[table_addr(f, k)] : -1;
         rejected_at[k-1] = env.mem.delivered_at.exists(table_addr(f, k - 1)) ?
-            env.mem.delivered_at[table_addr(f, k - 1)] : -1;
-        nbf_log::info($sformatf("rejected_chain: table %0d requested at index %0d", k,
-                                (request[k] - env.adc.base) / 2));
+            env.mem.delivered_at[table_addr(f, k-1)] : -1;
+        nbf_log::info(
+            $sformatf(
+            "rejected_chain: table %0d requested at index %0d", k, (request[k] - env.adc.base) / 2
+            ));
       end
 
       // Tables 2 to 4 follow each rejection at once
@@ -1123,6 +1126,62 @@ class nbf_tests_errors extends nbf_tests_faults;
                        (request[5] - env.adc.base) / 2,
                        w[1]
                        ));
+    end
+    env.finish();
+  endtask
+
+  // Retirements and a commit while rejected tables of untriggered lines are held
+  task rejected_held();
+    int len = 300;
+    int period = 650;
+    int w0 = 40;
+    int commit_at = 1985;
+    bit [15:0] missing = 16'(1 << FlagMissingTrigger);
+    bit [15:0] expected[$];
+    nbf_frame f;
+    nbf_frame g;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    g = new_frame(1, 1'b0, 0, 16, len);
+
+    // Table 3 is large, so its fetch still runs when line 1 is retired
+    for (int k = 0; k < 7; k++) f.tables.push_back(random_table(f, k == 3 ? 260 : 8));
+    for (int k = 0; k < 2; k++) g.tables.push_back(random_table(g, 8));
+    env.watchdog = period;
+    setup(f, commit_at + len + int'(Lag) + 1500, 1'b0);
+    env.place_frame(g);
+    env.stim.fill_noise(rng, 6000);
+    env.plan_frame_commit(20, f);
+
+    // Lines 1 and 2 are retired while tables 1 and 2 wait rejected ahead of table 3, and
+    // line 3 keeps table 3. Tables 4 and 5 are rejected after line 3's swap, and the commit
+    // drops them with table 6.
+    foreach (f.tables[k]) begin
+      if (k inside {1, 2, 4, 5}) env.mem.resp_map[table_addr(f, k)] = k % 2 == 1 ? 2'b11 : 2'b10;
+    end
+    void'(env.plan_trigger(w0));
+    void'(env.plan_retire(w0 + period));
+    void'(env.plan_retire(w0 + 2 * period));
+    void'(env.plan_trigger(w0 + 2 * period + 60));
+    env.plan_frame_commit(commit_at, g);
+    void'(env.plan_trigger(commit_at + 15));
+    env.plan_write(commit_at + 100, RegCtrl, 32'h5);
+    env.evaluate();
+    expected = '{0, missing, missing, 0, 0};
+    check_plan("rejected_held", expected);
+    if (env.lines[3].table_index != 3 || env.lines[4].table_index != 0)
+      nbf_log::error("rejected_held: planned tables of lines 3 and 4");
+    env.run(1'b0);
+    if (!env.model_only) begin
+      for (int k = 1; k < 7; k++) begin
+        longint request = -1;
+        if (env.mem.ar_at.exists(table_addr(f, k))) request = env.mem.ar_at[table_addr(f, k)];
+        nbf_log::info(
+            $sformatf(
+            "rejected_held: table %0d requested at index %0d", k, (request - env.adc.base) / 2));
+      end
+      if (!env.mem.ar_at.exists(table_addr(f, 5)))
+        nbf_log::error("rejected_held: table 5 never requested, commit case not run");
     end
     env.finish();
   endtask

@@ -128,6 +128,7 @@ where the test does not need the full array.
 | `abort_edges` | cuts in the period of the running line's swap, in its first output period and the one before, one period after its swap, and triggers exactly `L + 16` and `L + 15` periods apart, then a table that fails its CRC in the period its line is emptied (only `ABORTED` and `EMPTY`) |
 | `rejected_prefetch` | a table rejected on its header long before its line is triggered starts the next table's fetch at once, so a following line with a 1,834-word table is clean |
 | `rejected_chain` | tables 1 to 4 rejected on their headers, each fetch starting at once after the one before, fill the four descriptors of untriggered lines, so table 5 is requested only at line 1's trigger and its line is clean |
+| `rejected_held` | two watchdog retirements while rejected tables wait ahead of a running fetch, which keeps going for the next triggered line, then a commit while two rejected tables and a third fetch are held, after which the first line of the new frame is clean |
 | `empty_rejected` | a line whose table was rejected before its trigger, and one whose table fails its CRC three periods after its trigger, are both emptied and carry only `ABORTED` and `EMPTY` |
 | `random_errors` | 60 lines with random cuts, empty lines and lines left too little fetch time, and 40 percent of the tables damaged by a flipped bit, an error response (some past the last word) or a bad unit, with random backpressure |
 | `reset_all_ports` | a reset during a line, with its beats held by the sink and table bursts outstanding, then an APB write completing, `rready` high and a ready sink in the first cycle after it, with the trigger and ADC words of that cycle ignored |
