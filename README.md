@@ -41,64 +41,85 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
   and counters. The C header is `sw/nbf_regs.h`.
 
 The interface specification is `doc/interface.rst`. The design, the review of
-the plan and the accuracy study are in `doc/`.
+the plan and the accuracy study are in `doc/`. The block is not released yet:
+the layout flow and the gate-level check do not pass (see the known issues).
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | the RTL, `nbf.f` file list, assertion macros, lint waivers |
-| `dv/tb/` | class-based top-level testbench, reference model, scoreboard |
+| `dv/tb/` | class-based top-level testbench, reference model, scoreboard, cover points |
 | `dv/unit/` | unit testbenches of the sample memory and the delay generator |
 | `dv/py/` | NumPy and SciPy companion: tables, coefficients, bit-exact model, accuracy |
-| `dv/tests/` | test list, known failures, table and coefficient cases |
-| `dv/mutants/` | deliberate test bugs and their runner |
+| `dv/tests/` | test list, fault campaign list, known failures, table and coefficient cases |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/coverage/` | coverage exclusions and cover-point waivers with their reasons, and the checker |
+| `dv/mutants/` | deliberate test bugs, their runner and the equivalence proofs |
+| `dv/gls/` | gate-level reset check and SRAM models for the netlist |
 | `doc/` | specification and design documents |
-| `syn/` | OpenROAD flow configuration, constraints and timing script |
+| `syn/` | OpenROAD flow configuration, constraints, synthesis, layout and timing scripts |
 | `sw/` | register header |
 
 ## Running
 
-The test command is `make ci`, which `.ci/run` calls after installing the
-Python packages. It runs `make lint`, `make elab`, `make test` and
-`make mutants`. Verilator 5, slang, Yosys and Python 3.11 come with the
-machine image and are checked, not installed. The other targets are
-`make accuracy`, `make delays` and `make synth`.
+The test command is `make ci`, which `.ci/run` calls after installing ccache
+and the Python packages. It runs `make lint` and `make elab`, then
+`make formal` beside `make test`, `make coverage` and `make mutants`.
+`make test` includes the fault campaign (`make faults`). Verilator 5, slang,
+Yosys, SymbiYosys, eqy and Python 3.11 come with the machine image and are
+checked, not installed. The targets outside CI are `make accuracy`,
+`make delays`, `make synth`, `make pnr UNIT=<unit>` with `make pnr-report`,
+and `make gls`.
 
 ## Measured results
 
-Each figure was measured on this tree with the make target named beside it.
+Each figure was measured with the make target named beside it. The figures
+of the CI targets come from runs of those targets on the tree as merged.
 
 | Target | Figure | Make target |
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | all listed tests pass, directed and random on fixed seeds, with random initial state and assertions on | `make test` |
+| Top-level tests | 79 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass except the one known failure below | `make test` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
-| Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`) |
+| Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
+| Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
+| Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
+| Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
+| Coverage of `rtl/` | COVERAGE_FIGURES | `make coverage` |
+| Formal proofs | 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles) | `make formal` |
+| Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15) | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Mutants of the units with their own testbenches | 6 of 8 killed, 1 proved equivalent by eqy, 1 waived with a reason | `make mutants` |
-| Synthesis, reduced build (16 channels, 2 beams) | 296,922 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.31 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Synthesis, product size (64 channels, 4 beams) | SYNTH_FULL | `make synth` |
+| Synthesis, reduced build (16 channels, 2 beams) | 296,922 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.31 ns at the slow corner at 96 MHz, measured before the line control split and the fetch change | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Layout, stream output alone | 12,330 cells after synthesis, setup -0.233 ns at the slow corner after global routing, detailed routing not finished | `make pnr UNIT=stream_out` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
-beam at a bound of 3/16 sample.
+beam at a bound of 3/16 sample. The accuracy, delay and reduced synthesis
+figures were measured before this release's RTL changes and were not run
+again.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
+| Fetch after a table rejected before its line's trigger | The next table's fetch waits for that trigger, where the specification (Table fetch) starts it at once. A following line with a large table can end `TABLE_NOT_READY` although it should be clean. No data is corrupted. The test `rejected_prefetch` fails and is listed in `dv/tests/known_failures.txt`. |
+| Layout | Only the stream output has been through the flow. It fails setup by 0.233 ns after global routing on the path from the token input to the output FIFO write enable, and detailed routing did not finish. The other eight units have not been run, and the SRAM power grid has never been through a run. |
+| Gate-level check | The reset check from X failed because `m_axis_tlast_o` read unreset FIFO storage. TLAST and TUSER are now held low while TVALID is low, but the check has not been run again. The scoreboard test on the netlist has not been run, and Verilator may be impractical on the reduced netlist. |
+| Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Full-size synthesis not timed | Synthesis of the 64 x 4 build did not finish in 54 minutes (synthesis of the reduced build took 33 minutes). Only the reduced build has a timing figure. |
-| Hold at the fast corner after synthesis | 25,576 endpoints fail hold by up to 0.50 ns before clock tree synthesis and hold repair, which run only in the layout flow. No layout has been run (`make pnr` does not exist yet). |
-| Mutants of the top-level units not in CI | Their 22 rows were run once with `dv/mutants/run.sh` (rows m03 to m30, with the later catching tests of `dv/mutants/retest.txt` for m04, m12, m13 and m14): 16 killed and 6 survived (m07, m15, m21, m25, m26, m27). The survivors still need a test or a proof. Each row needs a full testbench build of about five minutes, so these rows are not in `make mutants` yet. |
-| Fault campaign not built | There is no make target yet for the random campaign with corrupted table words, saturating bursts and early triggers. |
-| Register tests incomplete | Counter saturation at 0xFFFFFFFF cannot be reached in simulation and is not tested. |
-| Review case not run | The stream of largest tables at a 2,600-period trigger period with one early trigger is not run. A clip longer than the stuck run is not tested at the top level. |
-| Formal proofs | No SymbiYosys proof exists yet. |
-| Line queue overflow | The 32-entry line queue can overflow under a contrived mix of a very small `WATCHDOG` and bursts of triggers. Only an assertion catches it. |
-| Fetch right after a small table | Up to four 64-beat bursts are issued before a table's header arrives, so a largest table started right after a small one waits for those discards and took 5,045 cycles in a unit run, over the 5,000-cycle budget. At a swap the earlier fetch is long finished. |
+| Formal proofs not built | The line queue bound of 30 is derived in `doc/design.rst` and reached by `queue_worst`, and the RTL asserts it in every test, but no proof shows it. The time from a trigger to its end of line is checked by the scoreboard only. The datapath between line control and the stream output is in no proof. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
+| Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
+| Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
+| Fault campaign limits | Triggers are placed only where the table timing is certain, campaign tables are capped at 560 words, and the campaign's faults never reach `TABLE_AXI`, `CHANNEL_FAULT`, `OUTPUT_SAT`, `TRUNCATED`, `DELAY_CLAMPED`, `NO_CHANNELS` or `MISSING_TRIGGER`. Directed tests cover those flags. |
+| Counter saturation | `COUNTER_SAT` is shown by the `regs_counters` proof only, because no simulation reaches 0xFFFFFFFF. |
+| Merge counter width | The 24-bit merge counter of the stream output wraps if 2^24 lines wait during one stall (about 0.35 s at one line per sample period), and an end-of-line beat would then be lost. An assertion catches it in simulation. |
+| Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
+| Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
+| CI run time | `make ci` takes longer than the half hour it aims at, because `line_records` alone takes about 13 minutes and the mutant copies of m04 and m13 need the product-size build. |
