@@ -4,6 +4,11 @@ set summary_file $::env(NBF_SYN_SUMMARY)
 set report_root [file rootname $summary_file]
 set path_count 10
 
+# Progress lines in the log, because the product size takes hours here
+proc step {name} {
+  puts "sta: [clock format [clock seconds] -format %H:%M:%S] $name"
+}
+
 # Libraries and netlist
 define_corners slow fast
 foreach lib $::env(NBF_SYN_SLOW_LIBS) {
@@ -12,6 +17,7 @@ foreach lib $::env(NBF_SYN_SLOW_LIBS) {
 foreach lib $::env(NBF_SYN_FAST_LIBS) {
   read_liberty -corner fast $lib
 }
+step "reading the netlist"
 read_db $results/1_synth.odb
 read_sdc $results/1_synth.sdc
 
@@ -62,8 +68,11 @@ set raw_tns [total_negative_slack -max -corner slow]
 # abc leaves a buffer after most gates. We remove those buffers and build
 # fanout trees before timing, as the flow does around placement, so the slack
 # shows the logic rather than the fanout.
+step "removing buffers"
 remove_buffers
+step "repairing fanout"
 repair_design -pre_placement
+step "timing"
 set repaired [cell_totals $block $dbu]
 
 # Logic depth
@@ -145,6 +154,7 @@ foreach entry [lsort -real -index 0 $setup_paths] {
   }
 }
 
+step "hold"
 # Hold at the fast corner
 set hold_wns [worst_slack -min -corner fast]
 set hold_tns [total_negative_slack -min -corner fast]
@@ -204,6 +214,7 @@ set summary [open $summary_file w]
 puts $summary [join $lines "\n"]
 close $summary
 
+step "path reports"
 # Full path reports
 report_checks -path_delay max -corner slow -group_path_count $path_count \
   -fields {fanout cap slew} -digits 3 > ${report_root}_setup.rpt
