@@ -218,3 +218,14 @@ Later findings
      - ``rejected_prefetch``, ``rejected_chain``, ``rejected_held``,
        ``empty_rejected``
      - passes
+   * - ``WATCHDOG`` at 0 (off) for more than 2^24 periods of an active
+       frame, then set to 100. The watchdog count had stopped at its top
+       value, and the retirement test added one to it in 24 bits, which
+       wrapped to 0, so no line was retired until the next trigger.
+     - major
+     - The count is compared with ``WATCHDOG`` minus one, which cannot wrap
+       because a zero ``WATCHDOG`` retires nothing.
+     - none in simulation, because the case needs about 33 million cycles.
+       A throwaway run of the trigger unit alone showed the fault before the
+       fix
+     - fixed, not run again
