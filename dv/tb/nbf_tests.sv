@@ -209,22 +209,22 @@ class nbf_tests;
 
   // Widths 16 to 64 at several first channels, one frame each
   task aperture();
-    int first[5] = '{0, 48, 37, 0, 20};
-    int width[5] = '{16, 16, 16, 64, 32};
+    int first[8] = '{0, 48, 37, 0, 20, 1, 15, 31};
+    int width[8] = '{16, 16, 16, 64, 32, 16, 16, 16};
     int len = 256;
     int w0 = 40;
-    nbf_frame f[5];
+    nbf_frame f[8];
     if (!require(64, 4)) return;
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < 8; k++) begin
       f[k] = new_frame(2, 1'b0, first[k], width[k], len);
       f[k].tables.push_back(random_table(f[k], 16));
     end
     env.sink.mode = ReadyStalls;
-    setup(f[0], 5 * 900 + 1200);
-    for (int k = 1; k < 5; k++) env.place_frame(f[k]);
+    setup(f[0], 8 * 900 + 1200);
+    for (int k = 1; k < 8; k++) env.place_frame(f[k]);
     env.stim.fill_noise(rng, 6000);
     void'(env.plan_trigger(w0));
-    for (int k = 1; k < 5; k++) begin
+    for (int k = 1; k < 8; k++) begin
       int commit_at = w0 + Lag - Gap + 10;
       env.plan_frame_commit(commit_at, f[k]);
       w0 = commit_at + 60;
