@@ -19,6 +19,7 @@ class nbf_tests_regs extends nbf_tests;
       "regs_log_counters": regs_log_counters();
       "regs_shadow_timing": regs_shadow_timing();
       "regs_commit_fetch": regs_commit_fetch();
+      "frame_lines_zero": frame_lines_zero();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -829,5 +830,34 @@ class nbf_tests_regs extends nbf_tests;
     if (!aligned)
       nbf_log::error("regs_commit_fetch: no commit landed in the cycle of a fetch start");
   endfunction
+
+  // FRAME_LINES of 0 counts as one line, so every line takes table 0. A second table lies one
+  // stride on, so a line that stepped to it would fail the data compare.
+  task frame_lines_zero();
+    int len = 100;
+    int spacing = 180;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 2; k++) f.tables.push_back(random_table(f, 6));
+    env.mem.latency = 32;
+    env.stim = new(1800);
+    env.place_frame(f);
+    f.lines = 0;
+    env.write_common();
+    env.write_frame(f);
+    env.write_ctrl(1);
+    env.plan_commit(f);
+    env.enable_and_lock();
+    env.stim.fill_noise(rng, 3000);
+
+    for (int k = 0; k < 4; k++) void'(env.plan_trigger(40 + spacing * k));
+    foreach (env.lines[k])
+      if (env.lines[k].table_addr != f.base)
+        nbf_log::error(
+            $sformatf(
+            "frame_lines_zero: line %0d planned with table 0x%08h", k, env.lines[k].table_addr));
+    go();
+  endtask
 
 endclass
