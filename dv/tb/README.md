@@ -66,7 +66,7 @@ where the test does not need the full array.
 | Test | What it checks |
 | --- | --- |
 | `clean_b1`, `clean_b2`, `clean_b4` | two clean lines of random tables in 1, 2 and 4 beam modes |
-| `aperture` | apertures of 16, 32 and 64 channels at first channels 0, 20, 37 and 48 |
+| `aperture` | apertures of 16, 32 and 64 channels at first channels 0, 1, 15, 20, 31, 37 and 48 |
 | `half_full` | half tables in every beam mode, and a four-beam half table whose output must equal its full table on periodic samples |
 | `steered` | linear steering, then a focus whose outer delays grow |
 | `length_extremes` | lines of one sample and a line of 16,384 samples |
@@ -100,6 +100,7 @@ where the test does not need the full array.
 | `regs_irq_sources` | each interrupt status bit raised by its own event, `irq_o` against `IRQ_STATUS` and `IRQ_ENABLE`, write-one-to-clear, and clears placed from one cycle before to four cycles after a held end-of-line beat (a clear in the cycle of the beat must leave `LINE_DONE` set) |
 | `regs_log_counters` | 19 damaged lines give 16 log entries in order, overflow and 3 lost, one pop per read, and the counters match the end-of-line beats until `COUNTER_CLEAR` clears each part |
 | `regs_shadow_timing` | a frame written early is used only after `COMMIT` and not by a line already triggered, a coefficient bank written before a swap and committed after it reaches only the next line, and `OUT_SHIFT` and `CH_ENABLE` changed mid-line reach only the next line |
+| `frame_lines_zero` | `FRAME_LINES` at 0 counts as one line, so four lines all take table 0 while a second table lies one stride on |
 | `case` | a case directory shared with the Python companion |
 | `reset_midline` | `rst_ni` asserted while a line's beats flow keeps AXI, stream, `pready_o` and `irq_o` low until the internal reset ends, an ID read held across the release completes in the first cycle after it, and the restarted lines are clean |
 | `reset_midburst` | a reset with table bursts outstanding drops them in the memory as well, no read or beat follows until the next commit, and the restarted lines are clean |
