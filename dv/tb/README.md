@@ -220,10 +220,11 @@ The design review cases map to these points as follows: `crc_timing` to
 `C_HalfMirrorBeams`, `boundary_runs` to `C_ConsecutiveBoundaries`,
 `fetch_time` to `C_LargestTableUnaligned`, `cancel_at_trigger` to
 `C_CancelledFetch` and `C_CancelNextTableKept`, `coherent_sat` to
-`C_OutputSatNoWrap`, `adc_faults` to `C_MidLineMisalign` and `C_LongClip`,
-`commit_between_lines` to `C_CommitBetweenLines`, `trigger_phase` to
-`C_TriggerPhase1`, `stall_release` to `C_TruncatedNoBeat`, `sw_disable_gain`
-to `C_SwDisabledGain` and `lock_majority` to `C_LockMajority`. The accuracy
+`C_OutputSatNoWrap`, `adc_faults` to `C_MidLineMisalign`, `skin_clip` and
+`sat_bursts` to `C_LongClip`, `commit_between_lines` to
+`C_CommitBetweenLines`, `trigger_phase` to `C_TriggerPhase1`,
+`stall_release` to `C_TruncatedNoBeat`, `sw_disable_gain` to
+`C_SwDisabledGain` and `lock_majority` to `C_LockMajority`. The accuracy
 case is a property of the table format and is measured by `make accuracy`, not
 by a cover point.
 
