@@ -6,7 +6,7 @@ set path_count 10
 
 # Progress lines in the log, because the product size takes hours here
 proc step {name} {
-  puts "sta: [clock format [clock seconds] -format %H:%M:%S] $name"
+  utl::report "sta: [clock format [clock seconds] -format %H:%M:%S] $name"
 }
 
 # Libraries and netlist
