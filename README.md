@@ -81,7 +81,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 79 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass except the one known failure below | `make test` |
+| Top-level tests | 82 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
@@ -108,7 +108,6 @@ again.
 
 | Item | Reason |
 | --- | --- |
-| Fetch after a table rejected before its line's trigger | The next table's fetch waits for that trigger, where the specification (Table fetch) starts it at once. A following line with a large table can end `TABLE_NOT_READY` although it should be clean. No data is corrupted. The test `rejected_prefetch` fails and is listed in `dv/tests/known_failures.txt`. |
 | Layout | Only the stream output has been through the flow. It fails setup by 0.233 ns after global routing on the path from the token input to the output FIFO write enable, and detailed routing did not finish. The other eight units have not been run, and the SRAM power grid has never been through a run. |
 | Gate-level check | The reset check from X failed because `m_axis_tlast_o` read unreset FIFO storage. TLAST and TUSER are now held low while TVALID is low, but the check has not been run again. The scoreboard test on the netlist has not been run, and Verilator may be impractical on the reduced netlist. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
