@@ -501,7 +501,10 @@ status queue of 8 entries. When that queue is full, further records are merged
 into one counter that keeps the first line number, the count and the OR of
 the flags, and one end-of-line beat per counted line is sent with consecutive
 line numbers once the queue has room. Merged beats report 0 samples
-delivered.
+delivered. The merge counter holds up to 2^24 - 1 lines, so a single stall
+of the stream must end before that many lines end behind a full queue (0.35 s
+at one retirement per sample period, far longer at real line periods). The
+end-of-line beats of lines past that count are lost.
 
 A data beat that is due when the output FIFO is full, or while end-of-line
 records wait to enter the FIFO, is dropped together with the rest of its line,
