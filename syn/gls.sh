@@ -35,6 +35,7 @@ status=0
 if [[ " $steps " == *" reset "* ]]; then
   # Reset from an unknown state
   rc=0
+  start=$SECONDS
   iverilog -g2012 -gno-specify -DSYNTHESIS -I rtl -s nbf_gls_reset -o "$out/reset.vvp" \
     rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
     "$pdk/sg13g2_stdcell/verilog/sg13g2_udp.v" "$pdk/sg13g2_stdcell/verilog/sg13g2_stdcell.v" \
@@ -46,9 +47,9 @@ if [[ " $steps " == *" reset "* ]]; then
   else
     vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 || rc=$?
     if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$out/reset.log"; then
-      echo "PASS reset from X (gate level, Icarus)"
+      echo "PASS reset from X in $((SECONDS - start)) s (gate level, Icarus)"
     else
-      echo "FAIL reset from X rc=$rc log=$out/reset.log"
+      echo "FAIL reset from X after $((SECONDS - start)) s rc=$rc log=$out/reset.log"
       status=1
     fi
     grep -E 'checks of the control|ID register' "$out/reset.log" || true
@@ -58,36 +59,54 @@ fi
 if [[ " $steps " == *" scoreboard "* ]]; then
   # Netlist for Verilator
   # Verilator cannot read the PDK cell models, so Yosys rebuilds every cell
-  # from its Liberty function and flattens the netlist.
+  # from its Liberty function and flattens the cells into their modules. The
+  # leaf modules that synthesis mapped once stay modules of their own, and
+  # Verilator compiles each of them once for all its instances.
+  mapfile -t leaves < <(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$netlist" | grep -vx nbf_top)
+  start=$SECONDS
   yosys -q -l "$out/netlist.log" -p "
     read_liberty -ignore_miss_func $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
     read_liberty -lib $(ls "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_typ_1p20V_25C.lib | tr '\n' ' ')
     read_verilog $netlist
     hierarchy -top nbf_top
+    ${leaves[*]:+setattr -mod -set keep_hierarchy 1 ${leaves[*]}}
     flatten
     opt_clean -purge
+    stat
     write_verilog -noattr $out/nbf_top_gates.v"
+  echo "netlist for Verilator in $((SECONDS - start)) s, leaf modules: ${leaves[*]:-none}"
+  {
+    echo '`verilator_config'
+    for leaf in "${leaves[@]}"; do
+      echo "no_inline -module \"$leaf\""
+    done
+  } >"$out/leaves.vlt"
 
   # Scoreboard test
+  # The C++ is compiled at -O0. On a gate netlist -O1 takes the compiler about
+  # six times as long, and the tests run for seconds only.
+  start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O1 \
+    --x-assign unique --x-initial unique -j "$jobs" -CFLAGS -O0 \
     --output-split 20000 --timescale 1ns/1ps +incdir+rtl +incdir+dv/tb \
-    -DNBF_GLS -DNBF_TB_NCH=$nch -DNBF_TB_NBEAM=$nbeam \
+    -DNBF_GLS -DNBF_TB_NCH=$nch -DNBF_TB_NBEAM=$nbeam "$out/leaves.vlt" \
     rtl/nbf_pkg.sv rtl/nbf_sram_1p.sv rtl/nbf_sram_2p.sv dv/gls/nbf_sram_models.sv \
     "$out/nbf_top_gates.v" -f dv/tb/tb.f --top-module nbf_tb \
     -Mdir "$out/verilator" -o Vnbf_tb >"$out/verilator.log" 2>&1 ||
     { tail -40 "$out/verilator.log"; echo "FAIL Verilator build"; exit 1; }
+  echo "Verilator build in $((SECONDS - start)) s"
 
   for entry in "${tests[@]}"; do
     read -r name seed <<<"$entry"
     log=$out/${name}_$seed.log
     rc=0
+    start=$SECONDS
     (cd "$out" && ./verilator/Vnbf_tb +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
       +verilator+rand+reset+2) >"$log" 2>&1 || rc=$?
     if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
-      echo "PASS $name $seed (gate level, Verilator)"
+      echo "PASS $name $seed in $((SECONDS - start)) s (gate level, Verilator)"
     else
-      echo "FAIL $name $seed rc=$rc log=$log"
+      echo "FAIL $name $seed after $((SECONDS - start)) s rc=$rc log=$log"
       status=1
     fi
   done
