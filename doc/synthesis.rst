@@ -429,19 +429,32 @@ Gate-level check
 ----------------
 
 ``make gls`` checks the netlist of ``make synth NBF_NCH=16 NBF_NBEAM=2`` in
-two ways. The netlist must have been built from the RTL of the current work
-tree, which ``syn/synth.sh`` records in ``build/syn/commit_nbf_16x2.txt``.
+two ways. It reads the joined netlist that ``syn/synth.sh`` writes to
+``build/syn/results/ihp-sg13g2/nbf_16x2/joined/nbf_top_joined.v``, which is
+the top with the netlists of the interpolation engine, delay lane and lane
+reader appended. The netlist must have been built from the RTL of the current
+work tree, which ``syn/synth.sh`` records in
+``build/syn/commit_nbf_16x2.txt``.
 
 The scoreboard test runs the top-level testbench on the netlist in Verilator
 with ``NBF_GLS`` defined, once for each beam mode of the reduced build
 (``clean_b2`` seed 4 and ``clean_b1`` seed 3, two clean lines each). Verilator
 cannot read the PDK cell models, so Yosys rebuilds each cell from its Liberty
-function (``read_liberty -ignore_miss_func``), flattens the netlist and writes
-it out again. The SRAM macros are simulated by the behavioral models of
-``nbf_sram_1p`` and ``nbf_sram_2p`` behind the macro port names
-(``dv/gls/nbf_sram_models.sv``). Because the netlist is flat, the testbench
-cannot probe the lane delays of the delay generator, so that check is off at
-gate level and the scoreboard alone checks the output.
+function (``read_liberty -ignore_miss_func``) and flattens the cells into
+their modules. The three leaf modules stay modules of their own, and the
+script hands Verilator a ``no_inline`` entry for each of them, so each is
+compiled once for all its instances. In ``make gls`` on the reduced build,
+Yosys counts 780,723 gates in all, of which 239,315 are left in the top
+module and 29,769 in one copy of each of the three leaves
+(``build/gls/netlist.log``). The C++ is compiled at ``-O0``, because on a gate
+netlist ``-O1`` takes the compiler several times as long and the tests run
+for seconds only.
+
+The SRAM macros are simulated by the behavioral models of ``nbf_sram_1p`` and
+``nbf_sram_2p`` behind the macro port names (``dv/gls/nbf_sram_models.sv``).
+Because the top is flat, the testbench cannot probe the lane delays of the
+delay generator, so that check is off at gate level and the scoreboard alone
+checks the output.
 
 The reset check (``dv/gls/nbf_gls_reset.sv``) runs the netlist in Icarus with
 the PDK cell models (``-gno-specify``), so every flop starts unknown. It
@@ -452,24 +465,47 @@ inputs and then reads the ID register. It fails if any of ``pready_o``,
 from the second cycle of reset on, or if the ID read does not return
 0x4E42_4631.
 
+``NBF_GLS_STEPS`` selects the steps (``reset``, ``scoreboard`` or both, the
+default). A run with one step only prints the other as not run and fails.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The first reduced synthesis for this check was stopped by a signal after 47
-minutes, inside abc. The second, ``make synth NBF_NCH=16 NBF_NBEAM=2`` on
-commit ``41c44c8``, wrote its netlist after about 66 minutes on the shared
-machine.
+``make gls JOBS=2`` passed on the netlist that ``make synth NBF_NCH=16
+NBF_NBEAM=2`` built from the RTL of commit ``b768dc6``, with the script of
+commit ``0b94c68``, on a shared machine. The whole target took 627 s, and
+Icarus and Verilator each peaked at about 3.3 GB.
 
-``NBF_GLS_STEPS=reset make gls`` then ran the Icarus reset check on that
-netlist, and it fails. ``m_axis_tlast_o`` is unknown at all 215 checks, in
-reset and for the 200 cycles after it, while ``m_axis_tvalid_o`` is low. The
-other six control outputs are known from the second cycle of reset on, and
-the ID register reads 0x4E42_4631 at gate level. ``tlast`` comes from the
-head entry of the output FIFO, whose storage is not reset, so it is unknown
-until the first beat is written. Driving ``m_axis_tlast_o`` low while
-``m_axis_tvalid_o`` is low would fix it.
+.. list-table::
+   :header-rows: 1
 
-The Verilator scoreboard test has not run. It will be slow. Converting the
-12,330-cell netlist of the stream output alone took Verilator 50 s of its own
-passes and 4.6 minutes in all with two compile jobs, and the reduced netlist
-is about 45 times larger.
+   * - Step
+     - Result
+     - Run time
+   * - Reset from X, Icarus 13
+     - passed, 215 checks of the control outputs with none unknown, ID
+       register reads 0x4E42_4631
+     - 91 s, build and run
+   * - Netlist for Verilator, Yosys
+     - written
+     - 65 s
+   * - Testbench build, Verilator 5.052
+     - built
+     - 435 s (227 s in Verilator, 193 s of C++ with two jobs)
+   * - ``clean_b2`` seed 4
+     - passed, 2 lines and 768 data beats compared
+     - 22 s
+   * - ``clean_b1`` seed 3
+     - passed, 2 lines and 768 data beats compared
+     - 13 s
+
+To see that the gate-level scoreboard catches a netlist fault, we inverted
+one gate output by hand in a copy of the Verilator netlist (the D input of
+bit 20 of ``product_q[0]`` in the engine, so every engine is affected) and
+built and ran the two tests on it with the commands of ``syn/gls.sh``. Both
+tests failed with data mismatches from the first beat of the first line.
+
+An earlier netlist failed the reset check because ``m_axis_tlast_o`` was
+unknown in reset and for the 200 cycles after it. It came from the head entry
+of the output FIFO, whose storage is not reset. The stream output now drives
+TLAST and TUSER low while TVALID is low, and the check passes.
