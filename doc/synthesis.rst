@@ -97,8 +97,23 @@ netlist is still printed in the summary.
 Logic depth in the path tables counts the cells after the launch register,
 leaving out buffers. The team's budget is roughly 25 gate levels per stage.
 
+Leaf modules
+------------
+
+The interpolation engine, the delay lane and the lane reader are the same
+logic in every channel and lane, but slang gives each instance a module of its
+own, so the flow would map the 128 engines one by one. ``syn/synth.sh``
+therefore synthesizes each of the three as a design of its own, keeps them as
+black boxes in ``nbf_top`` (``SYNTH_BLACKBOXES``), and joins the four netlists
+into one database before timing (``syn/link_leaves.tcl``). The top and the
+leaves run side by side. ``syn/strip_leaf_params.py`` removes the parameter
+lists from the leaf instances in the top netlist, because the leaves are mapped
+without them.
+
 Results
 -------
+
+Both builds ran on commit ``b768dc6``.
 
 .. list-table::
    :header-rows: 1
@@ -109,96 +124,91 @@ Results
    * - Command
      - ``make synth NBF_NCH=16 NBF_NBEAM=2``
      - ``make synth``
-   * - Wall time of the command
-     - 44 min
-     - stopped after 54 min
-   * - Synthesis run time (flow logs)
-     - 2,005 s
-     - did not finish
+   * - Wall time of the command, synthesis and timing
+     - 26 min
+     - 115 min
+   * - Synthesis run time
+     - 732 s
+     - 1,183 s
    * - Standard cells as synthesized
-     - 555,406 (292,222 buffers)
-     -
-   * - SRAM macros
-     - 24
-     -
+     - 395,876 (119,109 buffers)
+     - 2,150,463 (393,790 buffers)
    * - Standard cell area as synthesized
-     - 6,405,668 um2
-     -
-   * - SRAM macro area
-     - 2,231,683 um2
-     -
+     - 5,440,302 um2
+     - 29,291,583 um2
+   * - SRAM macros and their area
+     - 24, 2,231,683 um2
+     - 80, 9,018,077 um2
    * - Standard cells and area after fanout repair
-     - 296,922 and 4,709,252 um2
-     -
+     - 315,595 and 4,992,421 um2
+     - 1,987,885 and 29,233,446 um2
    * - Setup WNS, slow 1p08V 125C
-     - +1.308 ns
-     -
+     - +1.179 ns
+     - +1.151 ns
    * - Setup TNS and failing endpoints
      - 0 ns and 0
-     -
+     - 0 ns and 0
    * - Setup WNS of the raw netlist
-     - -311.6 ns
-     -
-   * - Hold WNS, fast 1p32V
-     - -0.503 ns (25,576 endpoints)
-     -
+     - -344.6 ns
+     - -937.1 ns
+   * - Hold WNS, fast 1p32V, before clock tree synthesis
+     - -0.503 ns (25,554 endpoints)
+     - -0.503 ns (112,112 endpoints)
 
-The reduced build meets setup at the slow corner with 1.3 ns to spare. Hold
-fails by up to 0.5 ns before clock tree synthesis. The worst hold paths end at
-the data pins of the ring macros (``u_sample_mem.g_chan[*].u_ring``), whose
-hold time at the fast corner is 0.37 ns on top of the 0.25 ns uncertainty.
-The flow fixes hold with buffers after clock tree synthesis.
+Both builds meet setup at the slow corner at 96 MHz with more than 1.1 ns to
+spare. Timing the product netlist took about 95 minutes and 9.5 GB, most of it
+in fanout repair. Hold fails by up to 0.5 ns before clock tree synthesis. The
+worst hold paths end at the data pins of the ring macros
+(``u_sample_mem.g_chan[*].u_ring``), whose hold time at the fast corner is
+0.37 ns on top of the 0.25 ns uncertainty. The flow fixes hold with buffers
+after clock tree synthesis.
 
-Registers per unit in the reduced build:
+Registers per unit:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Registers
-   * - ``u_sample_mem``
-     - 8,408
+     - NCH = 16, NBEAM = 2
+     - NCH = 64, NBEAM = 4
    * - ``u_interp``
-     - 8,342
-   * - ``u_line_ctrl``
-     - 4,706
-   * - ``u_regs``
-     - 3,160
-   * - ``u_stream_out``
-     - 2,292
+     - 8,369
+     - 65,377
+   * - ``u_sample_mem``
+     - 8,499
+     - 61,367
    * - ``u_delay_gen``
-     - 1,875
+     - 1,918
+     - 14,586
    * - ``u_ingest``
      - 1,701
+     - 6,568
+   * - ``u_line_ctrl``
+     - 5,390
+     - 5,726
+   * - ``u_regs``
+     - 3,163
+     - 3,355
+   * - ``u_stream_out``
+     - 2,398
+     - 2,910
    * - ``u_table_fetch``
-     - 1,560
+     - 1,570
+     - 2,828
    * - ``u_sum``
-     - 798
-
-Product size
-~~~~~~~~~~~~
-
-We stopped the product build after 54 minutes, before it finished, so we
-have no product figures. It ran on an earlier state of the RTL. Elaboration,
-the memory size check and the generic synthesis passed in about 32 minutes.
-The netlist then handed to abc was 251 MB, about six times the 40 MB of the
-reduced build, and abc was still mapping it when we stopped the run.
-Synthesis of the reduced build takes 33 to 38 minutes, most of it in abc.
-
-Two changes could bring the product build within reach. One is the flow's
-area script for abc (``ABC_AREA=1``), which maps once where the speed script
-iterates six times. The other is to synthesize the lane reader, delay lane
-and interpolator engine once each and instance them, which the flow cannot do
-today because slang gives every instance its own module.
+     - 808
+     - 2,299
 
 Worst paths
 -----------
 
-The table gives the worst path per register group in the reduced build, at
-the slow corner after fanout repair. Indices are folded, so one line stands
-for every bit and every channel or lane copy of a register, and the ``Ends``
-column counts them. ``u_engine`` is
-``u_interp.gen_channel[*].gen_engine[*].u_engine``.
+The table gives the worst path of each of the ten register groups with the
+least slack in the product build, at the slow corner after fanout repair.
+Indices are folded, so one line stands for every bit and every channel or lane
+copy of a register, and the ``Ends`` column counts them. Every register group
+that is not in the table has at least 1.85 ns of slack, which includes the
+summation trees, the interpolation engines, the delay generator, the table
+fetch and the stream output.
 
 .. list-table::
    :header-rows: 1
@@ -208,93 +218,72 @@ column counts them. ``u_engine`` is
      - Ends
      - Start
      - End
-   * - 1.308
-     - 10
+   * - 1.151
+     - 11
      - 32
      - ``paddr_i``
      - ``prdata_o``
-   * - 1.575
-     - 8
+   * - 1.530
+     - 31
+     - 518
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.pend_q``
+   * - 1.572
+     - 31
+     - 32
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.fetch_tag_q``
+   * - 1.673
+     - 9
      - 1
      - ``paddr_i``
      - ``pslverr_o``
-   * - 1.603
-     - 35
-     - 12
-     - ``u_line_ctrl.swap_ptr_q``
-     - ``u_line_ctrl.fetch_ptr_q``
-   * - 2.074
-     - 26
-     - 18
-     - ``m_axi_arready_i``
-     - ``u_table_fetch.u_reader.discard_beats_q``
-   * - 2.160
-     - 36
-     - 1,792
-     - ``u_engine.coef_q``
-     - ``u_engine.product_q``
-   * - 2.331
+   * - 1.762
+     - 31
+     - 4
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.fetch_age_q``
+   * - 1.773
      - 30
-     - 7,808
-     - ``u_line_ctrl.last_trig_ptr_q``
-     - ``u_line_ctrl.queue_q``
-   * - 2.362
-     - 26
-     - 64
-     - ``u_table_fetch.u_parser.hdr``
-     - ``u_table_fetch.u_parser.crc_q``
-   * - 2.526
-     - 3
+     - 58
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.tf_addr_o``
+   * - 1.773
+     - 30
      - 32
-     - ``u_codes`` macro, ``A_DOUT``
-     - ``u_table_fetch.u_buffers.codes_low_q``
-   * - 2.528
-     - 3
-     - 64
-     - ``u_codes`` macro, ``A_DOUT``
-     - ``u_table_fetch.u_buffers.seg_codes_o``
-   * - 2.585
-     - 36
-     - 336
-     - ``u_engine.weight_pipe_q``
-     - ``u_engine.apod_q``
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.tf_cfg_o``
+   * - 1.798
+     - 30
+     - 2
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.tf_start_o``
+   * - 1.800
+     - 33
+     - 12
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.fetch_ptr_q``
+   * - 1.849
+     - 30
+     - 32
+     - ``u_line_ctrl.tail_q``
+     - ``u_line_ctrl.tf_tag_o``
 
-No path fails, so nothing has to change in the RTL for the reduced build. The
-paths with the least margin are the ones to watch after placement and at the
-product size:
+No path fails, so nothing has to change in the RTL for synthesis at either
+size. The paths with the least margin are the ones to watch after placement:
 
 - ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` are combinational
-  from ``paddr_i`` through the ``unique case`` decode and read mux, so the path
-  uses both port budgets. If it fails, the read mux can be evaluated in the
-  APB setup phase, when ``paddr_i`` is already stable, and ``prdata_o`` driven
-  from a register in the access phase.
-- ``nbf_line_ctrl`` queue pointers. ``fetch_ptr_d`` is updated by a chain of
-  compare and increment steps in one ``always_comb`` (the swap, the
-  retirements and the trigger each compare the running ``fetch_ptr_d`` with
-  ``tail_q``, ``push_ptr`` or ``last_trig_ptr_q``). At 35 levels it is over
-  the budget. The comparisons can be made against ``fetch_ptr_q`` in parallel
-  and the result picked by priority, or the update split over the two cycles
-  of a sample period.
-- ``nbf_line_ctrl`` queue writes. ``last_trig_ptr_q`` selects the last
-  triggered entry through a 32-way read mux (``cut_rep_count``, ``cut_w0``,
-  ``cut_done``), the trigger logic updates it and the result is written back
-  into ``queue_q`` (30 levels, 7,808 register bits). A copy of that entry in
-  its own register takes the read mux out of the path.
-- ``nbf_tf_reader``. ``issue`` depends on ``m_axi_arready_i``, and
-  ``discard_beats_d`` adds ``own_beats_d`` right after ``own_beats_d`` has
-  been through its own add and subtract. That makes two adders behind a 3.5 ns
-  input budget (26 levels). Adding the issued burst to the count one cycle
-  later, from a register, leaves one.
-- ``nbf_interp_engine`` multipliers (``coef_q * tap_q`` into ``product_q`` and
-  ``interp_q * weight_pipe_q[3]`` into ``apod_q``). Each is one register stage
-  and 36 levels deep, with 2.2 to 2.6 ns of margin, and has the same depth at
-  any size. A second stage inside the multiplier (partial products, then the
-  final add) is the fix if placement eats the margin.
-- ``nbf_tf_parser`` CRC. ``crc_q`` takes the CRC-32 of a whole 64-bit word in
-  one cycle, 26 levels.
-
-The summation trees and the channel counts grow with ``NCH`` and are the paths
-most likely to get longer at the product size. We could not check them there.
+  from ``paddr_i`` through the decode and read mux, so the path uses both port
+  budgets.
+- ``nbf_line_ctrl`` fetch schedule. The descriptor of the next table to fetch
+  is picked from the untriggered lines behind ``tail_q`` and written into the
+  fetch registers in the same cycle, 30 to 33 levels, above the team's budget
+  of about 25. The pick can be registered one period ahead, because the fetch
+  start waits for the swap or a retirement anyway.
+- In the reduced build, the next groups are ``u_table_fetch.u_reader``
+  (``m_axi_arready_i`` to ``discard_beats_q``, 25 levels, +2.25 ns) and the
+  CRC of a whole 64-bit word in one cycle in ``u_table_fetch.u_parser``
+  (25 levels, +2.68 ns).
 
 Layout
 ------

@@ -94,8 +94,9 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | SYNTH_FULL | `make synth` |
-| Synthesis, reduced build (16 channels, 2 beams) | 296,922 cells after fanout repair, 4.71 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.31 ns at the slow corner at 96 MHz, measured before the line control split and the fetch change | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Synthesis, product size (64 channels, 4 beams) | 1,987,885 cells after fanout repair, 29.2 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +1.151 ns at the slow corner at 96 MHz, 0 failing endpoints, 115 min for synthesis and timing | `make synth` |
+| Synthesis, reduced build (16 channels, 2 beams) | 315,595 cells after fanout repair, 4.99 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.179 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631; scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match | `make gls` |
 | Layout, stream output alone | 12,330 cells after synthesis, setup -0.233 ns at the slow corner after global routing, detailed routing not finished | `make pnr UNIT=stream_out` |
 
 The accuracy study, its scenario and the segment counts are in
