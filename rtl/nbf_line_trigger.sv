@@ -119,6 +119,14 @@ module nbf_line_trigger
         frame_last_d   = (frame_i.lines == '0) ? '0 : frame_i.lines - 1'b1;
         table_d.index  = '0;
         table_d.addr   = frame_i.base[AxiAddrW-1:AddrLsb];
+
+        // A line of length 0 would never close its window and would hold the line queue for
+        // good, so the length is clamped to the legal range
+        if (frame_i.cfg.length == '0) begin
+          frame_d.cfg.length = LenW'(1);
+        end else if (frame_i.cfg.length > LenW'(MaxLen)) begin
+          frame_d.cfg.length = LenW'(MaxLen);
+        end
       end
       if (stop_i) begin
         frame_active_d = 1'b0;
@@ -206,6 +214,9 @@ module nbf_line_trigger
   assign retire_event_o    = retire_event;
   assign next_line_o       = next_line_q;
 
+  `NBF_ASSERT(
+      FrameLengthLegal,
+      !frame_active_q || ((frame_q.cfg.length != '0) && (frame_q.cfg.length <= LenW'(MaxLen))))
   `NBF_ASSERT(EventsAtTick, !(trig_event || retire_event) || phase_i)
   `NBF_ASSERT(OneEventPerTick, !(trig_event && retire_event))
   `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_take_i && !commit_i))

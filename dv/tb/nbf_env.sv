@@ -195,7 +195,7 @@ class nbf_env;
     ln.half = frame.half;
     ln.first = frame.first;
     ln.width = frame.width;
-    ln.length = frame.length;
+    ln.length = frame.length < 1 ? 1 : frame.length > MaxLen ? MaxLen : frame.length;
     ln.table_index = table_index;
     ln.table_addr = frame.base + frame.stride * 32'(table_index);
     ln.out_shift = out_shift;

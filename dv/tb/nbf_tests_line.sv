@@ -13,6 +13,7 @@ class nbf_tests_line extends nbf_tests_errors;
     found = 1'b1;
     case (name)
       "queue_worst": queue_worst();
+      "length_zero": length_zero();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -25,6 +26,24 @@ class nbf_tests_line extends nbf_tests_errors;
       if (int'(env.taus.vif.cb.line_queue_count) > queue_peak)
         queue_peak = int'(env.taus.vif.cb.line_queue_count);
     end
+  endtask
+
+  // FRAME_LENGTH 0 runs as 1, so every line closes its window and the queue keeps moving
+  task length_zero();
+    nbf_frame f;
+    int w0;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, 0);
+    f.tables.push_back(random_table(f, 4));
+    f.tables.push_back(random_table(f, 4));
+    setup(f, 4 * 600 + 1200);
+    env.stim.fill_noise(rng, 6000);
+    w0 = first_trigger(f.tables[0]);
+    for (int k = 0; k < 4; k++) begin
+      void'(env.plan_trigger(w0, k[0]));
+      w0 += 600;
+    end
+    go();
   endtask
 
   // The queue at its worst: WATCHDOG = 1 while a line of MAX_LEN runs, then triggers at the

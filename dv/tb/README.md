@@ -93,6 +93,7 @@ where the test does not need the full array.
 | `long_stall` | a stall across 14 line ends fills and merges the line status queue, and each trigger still gets one end-of-line beat in order |
 | `stall_release` | the stream is released a few cycles before a line's first beat while records wait, so that line is `TRUNCATED` with no beat delivered |
 | `queue_worst` | `WATCHDOG` = 1 while a 16,384-sample line runs, then triggers in consecutive periods, 34 lines at the shortest non-empty spacing and 30 lines that each carry a retired and an empty line, with the stream stalled: 752 lines each get one end-of-line beat in order, and the line queue peaks between 28 and 30 entries |
+| `length_zero` | a frame committed with `FRAME_LENGTH` = 0 runs its lines with one output each, so four lines give four data beats and four end-of-line beats (before the commit clamped the length, no line ever ended) |
 | `sw_disable_gain` | 16 channels disabled in `CH_ENABLE` are left out of the gain, then all 64 disabled give zeros and `NOCH` once channels have started |
 | `lock_majority` | one channel off phase from before `ENABLE` does not move the lock, and it is excluded from the next line only (`LAST_EXCL`) |
 | `fetch_time` | 4,866-word tables from a 512-byte aligned base, packed behind another table and from 0x0FF8 are each fetched in under 2,500 periods while a four-beam line of 2,600 samples runs |
