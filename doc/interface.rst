@@ -185,6 +185,18 @@ a line queue of 32 entries. A non-empty line takes an entry of its own, and
 empty and retired lines are counted with the line before them, so at most 30
 entries are ever in use.
 
+The end-of-line record of a line triggered at ``w0`` with length ``L`` leaves
+line control no later than in sample period ``w0 + L + LAG + 3``. The line's
+last output is computed in period ``w0 + L + LAG - 1``, and the window close,
+the channel mask query and the hand-over of the record take one period each.
+A line that is cut or invalid ends earlier. A line made empty, or a retired
+line, goes out with the record of the line before it or one period after it.
+When no line is waiting, it goes out in the second period after the trigger
+that made it empty or after the retirement. Because ``L`` is at most
+``MAX_LEN``, every trigger and every retirement has its record out of line
+control within ``LAG + MAX_LEN + 3`` = 16,891 sample periods (33,782 cycles).
+The record then passes the datapath behind the line's data beats.
+
 Delays
 ~~~~~~
 
@@ -274,7 +286,9 @@ Frames
 Software writes a frame into the shadow registers ``FRAME_BASE``,
 ``FRAME_STRIDE``, ``FRAME_LINES``, ``FRAME_MODE`` and ``FRAME_LENGTH`` and sets
 ``CTRL.COMMIT``. The commit copies them into the active frame, sets the next
-table index ``j`` to 0 and makes the frame active. Table ``j`` lies at
+table index ``j`` to 0 and makes the frame active. A ``FRAME_LENGTH`` outside
+1 to 16384 is clamped to that range in the active frame (0 becomes 1), so a
+line always ends. The register reads back as written. Table ``j`` lies at
 ``FRAME_BASE + j * FRAME_STRIDE``. After line ``FRAME_LINES - 1`` the frame
 starts again at table 0. ``CTRL.STOP`` makes the frame inactive.
 

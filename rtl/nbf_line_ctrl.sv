@@ -710,6 +710,23 @@ module nbf_line_ctrl
   end
   `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
   `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
+
+`ifndef SYNTHESIS
+  // Each queued line leaves as its record by w0 + L + LAG + 2, and the second record of a
+  // split entry one period later. A retired entry has no w0 and leaves in the next period.
+  for (genvar i = 0; i < LineQueueDepth; i++) begin : g_line_age
+    logic queued;
+    logic [WidxW:0] age;
+    logic [WidxW:0] age_limit;
+    assign queued = {1'b0, queue_idx_t'(QueueIdxW'(i) - head_idx)} < queue_count;
+    assign age = {1'b0, period_i - queue_q[i].w0};
+    assign age_limit = (WidxW + 1)'(Lag + 2) + (WidxW + 1)'(queue_q[i].cfg.length) +
+                       (WidxW + 1)'(u_records.split_q && (queue_idx_t'(i) == head_idx));
+    `NBF_ASSERT(LineRecordInTime,
+                (queued && !queue_q[i].status.flags.missing_trigger) |-> (age <= age_limit))
+  end
+`endif
+
   `NBF_ASSERT(TailRunsEmptyFree,
               (queue_count == '0) || (queue_q[tail_last_idx].status.empty_run == '0))
 
