@@ -217,7 +217,12 @@ trigger, the mask query takes two more periods and the entry leaves in the
 third. The next triggers of successive non-empty lines are at least ``GAP +
 1`` = 17 periods apart, so at most ``floor(490 / 17) + 1`` = 29 lines whose
 next trigger has come are still queued. With the newest line that makes 30
-entries, which ``queue_worst`` reaches.
+entries, which ``queue_worst`` reaches. The ``line_queue`` proof is written
+for this bound but is still undecided (see below).
+
+A line of length 0 would never close its window, so its entry would never
+leave and the queue would fill. A commit therefore clamps the frame length to
+1 .. 16384, which also keeps every line within the 14-bit output index.
 
 Formal proofs
 -------------
@@ -369,16 +374,52 @@ unbounded proof by induction, so its depth is only the induction length.
      - ``nbf_line_ctrl`` at product size with 16 channels
      - Every trigger and retirement is covered by exactly one record, in line
        order, for any inputs, with the outputs of line timing and the window
-       unit left free. The queue holds at most 30 entries.
+       unit left free. The queue is assumed to hold at most 30 entries, which
+       ``line_queue`` is written to show.
      - passes (induction, depth 1), but takes about 12 minutes of solver time
+   * - ``line_queue``
+     - ``nbf_line_ctrl`` with line timing and the window unit, at product
+       size with 16 channels
+     - The queue never holds more than 30 entries (``QueueWithinBound``), and
+       every queued line leaves as its record by ``w0 + L + LAG + 2``, or one
+       period later as the second record of a split entry
+       (``LineRecordInTime``). Any register value, trigger pattern, commit,
+       stop and mask input, and any verdict on a line's table at its swap.
+       The write index counts as the ingest makes it, and the lock drops
+       only while the block is disabled and idle.
+     - undecided: the induction (depth 1) did not finish within the 30
+       minutes that ``make formal`` allows, with bitwuzla or with yices
 
-The queue bound of 30 is not proved formally. It follows from the line
-timing (see the line queue in the design notes), and ``queue_worst`` reaches
-it. The RTL asserts it in every simulation (``QueueWithinBound``). The time
-from a trigger to its end-of-line beat is checked in simulation by the
-scoreboard, which allows ``w0 + L' + LAG + 64`` periods plus the stalled
-cycles. The datapath that carries the tokens from line control to the stream
-output is not part of any proof.
+``line_records`` leaves the write index and line timing free, so on its own
+the queue could fill up there, and it needs the bound as an assumption.
+``line_queue`` keeps the real line timing and the write index instead, and
+does not assume the bound. Its base case passes, but its induction step has
+not been decided yet. Until it is, the bound and the record time rest on the
+derivation above, on ``queue_worst`` and on the two assertions, which run in
+every simulation. Earlier runs of the harness with fewer invariants ended in
+induction counterexamples within minutes, each an unreachable state that the
+invariants now exclude.
+
+The harness states where each queued line is in its life, as a function of
+its age ``period - w0`` and its length. A line waits for its swap up to age
+487. Then it is in exactly one stage of line timing (the swap period, its run,
+the close, the mask query or the masks) at the ages that the line timing
+gives. Once done, it is the head and leaves in the next phase 0, or one
+period later when it sends two records, so no line ever waits behind another
+done line. Neighbouring lines are at least ``GAP + 1`` periods apart, and a
+line that is not done is older than the next one by at least its length plus
+``GAP``. The successor of the head is then at most 491 periods old, and the
+ages of the other entries count the queue down to 30. Retired and empty lines
+keep an entry of their own only at the head and only for the cycle before
+they leave. A line's record leaves line control in the token of the period
+after its entry leaves, which gives the bound in the interface
+specification. Lines made empty or retired go out with the entry before
+them, so the same ages cover them.
+
+The datapath that carries the tokens from line control to the stream output
+is not part of any proof. The scoreboard checks the end-of-line beat at the
+stream port in simulation and allows ``w0 + L' + LAG + 64`` periods plus the
+stalled cycles.
 
 Sample memory
 ~~~~~~~~~~~~~

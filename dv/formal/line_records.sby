@@ -1,8 +1,9 @@
 # Line control at product size with 16 channels: every trigger and every retirement is covered
 # by exactly one end-of-line record, in line order, for any inputs. The outputs of line timing
 # and the window unit are cut and left free, which only widens what is checked. The queue is
-# assumed to hold at most 30 entries, the bound that the line timing gives (Nagoya-BF design,
-# line queue). The time from trigger to record is not part of this proof. Unbounded proof by
+# assumed to hold at most 30 entries, which line_queue is written to prove with the real line
+# timing and write index (still undecided). The time from trigger to record is left to
+# line_queue too. Unbounded proof by
 # induction with the helper invariants of nbf_line_check. It takes about 12 minutes of solver
 # time, and yices did not finish within 15 minutes.
 [options]

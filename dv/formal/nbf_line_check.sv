@@ -123,8 +123,8 @@ module nbf_line_check
     end
   end
 
-  // Environment: reset first, and the queue bound that the line timing gives, which this proof
-  // takes as given because the period input and the timing outputs are free here
+  // Environment: reset first, and the queue bound that line_queue is written to prove. Here the
+  // period input and the timing outputs are free, so the bound has to be assumed.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);

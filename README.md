@@ -81,14 +81,14 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 79 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass except the one known failure below | `make test` |
+| Top-level tests | 82 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
 | Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of `rtl/` | COVERAGE_FIGURES | `make coverage` |
-| Formal proofs | 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles) | `make formal` |
+| Formal proofs | 11 of 12 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) is undecided after 30 minutes | `make formal` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15) | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
@@ -108,12 +108,12 @@ again.
 
 | Item | Reason |
 | --- | --- |
-| Fetch after a table rejected before its line's trigger | The next table's fetch waits for that trigger, where the specification (Table fetch) starts it at once. A following line with a large table can end `TABLE_NOT_READY` although it should be clean. No data is corrupted. The test `rejected_prefetch` fails and is listed in `dv/tests/known_failures.txt`. |
 | Layout | Only the stream output has been through the flow. It fails setup by 0.233 ns after global routing on the path from the token input to the output FIFO write enable, and detailed routing did not finish. The other eight units have not been run, and the SRAM power grid has never been through a run. |
 | Gate-level check | The reset check from X failed because `m_axis_tlast_o` read unreset FIFO storage. TLAST and TUSER are now held low while TVALID is low, but the check has not been run again. The scoreboard test on the netlist has not been run, and Verilator may be impractical on the reduced netlist. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Formal proofs not built | The line queue bound of 30 is derived in `doc/design.rst` and reached by `queue_worst`, and the RTL asserts it in every test, but no proof shows it. The time from a trigger to its end of line is checked by the scoreboard only. The datapath between line control and the stream output is in no proof. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
+| Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step did not finish within the 30 minutes that `make formal` allows, so `make formal` fails on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
+| Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
 | Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
 | Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
 | Fault campaign limits | Triggers are placed only where the table timing is certain, campaign tables are capped at 560 words, and the campaign's faults never reach `TABLE_AXI`, `CHANNEL_FAULT`, `OUTPUT_SAT`, `TRUNCATED`, `DELAY_CLAMPED`, `NO_CHANNELS` or `MISSING_TRIGGER`. Directed tests cover those flags. |
@@ -122,4 +122,4 @@ again.
 | Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
 | Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `make ci` takes longer than the half hour it aims at, because `line_records` alone takes about 13 minutes and the mutant copies of m04 and m13 need the product-size build. |
+| CI run time | `make ci` takes longer than the half hour it aims at, because `line_records` alone takes about 13 minutes (16 minutes in the last run), `line_queue` runs into its 30-minute limit, and the mutant copies of m04 and m13 need the product-size build. |
