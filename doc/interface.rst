@@ -72,9 +72,9 @@ reset always resets the whole block. While the internal reset is asserted:
 The AXI slave must be reset together with the block. Read data of a burst
 issued before the reset is never accepted after it.
 
-Clearing ``CTRL.ENABLE`` stops the counting of triggers at once. The ingest
-stays locked until every line in flight has ended and every beat has left the
-block, and then unlocks. Setting ``ENABLE`` again starts a new phase lock.
+Clearing ``CTRL.ENABLE`` stops the counting of triggers and the watchdog at
+once. The ingest stays locked until every line in flight has ended and every
+beat has left the block, and then unlocks. Setting ``ENABLE`` again starts a new phase lock.
 
 A sample period is two clock cycles. The ADC presents each channel's sample
 with its valid high for one cycle every other cycle. After ``CTRL.ENABLE`` is

@@ -150,7 +150,7 @@ module nbf_line_trigger
         // Watchdog retires the untriggered line
         // A retirement waits until GAP periods have passed since the last trigger. A trigger after
         // it then always leaves that line non-empty, so no empty line follows a retired one.
-        if (frame_active_q && locked_i && !commit_i && !stop_i) begin
+        if (frame_active_q && locked_i && enable_i && !commit_i && !stop_i) begin
           retire_event = (watchdog_i != '0) && (watchdog_q >= watchdog_i - 1'b1) &&
                          (quiet_q == QuietMin) && retire_room_i;
           if (retire_event) begin

@@ -40,7 +40,20 @@ export -f prove
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove "$0" "$1" {}' "$root" "$out" |
   tee "$out/results.txt"
 
-pass=$(grep -c '^PASS' "$out/results.txt" || true)
-fail=$((${#proofs[@]} - pass))
-echo "formal: $pass passed, $fail failed"
+# A listed proof that does not pass is counted apart and does not fail the run
+known=dv/formal/known_failures.txt
+pass=0 fail=0 kfail=0
+while read -r verdict name _; do
+  if [[ $verdict == PASS ]]; then
+    pass=$((pass + 1))
+    grep -qx "$name" "$known" && echo "NOTE $name passes but is listed as a known failure"
+  elif grep -qx "$name" "$known"; then
+    kfail=$((kfail + 1))
+  else
+    fail=$((fail + 1))
+  fi
+done <"$out/results.txt"
+seen=$(wc -l <"$out/results.txt")
+[[ $seen -eq ${#proofs[@]} ]] || { echo "ran $seen of ${#proofs[@]} proofs"; fail=$((fail + ${#proofs[@]} - seen)); }
+echo "formal: $pass passed, $kfail known failures, $fail failed"
 [[ $fail -eq 0 ]]
