@@ -183,9 +183,11 @@ with ``flags`` and the rest with ``rep_flags``. Line control uses
 ``rep_count`` for runs of retired or empty lines, and the stream output uses
 it for merged records.
 
-``nbf_stream_out`` ORs the beat flags of a line and its truncation into the
-line's record, fills in the delivered count and moves the record into the
-line status queue.
+``nbf_stream_out`` registers the token and beat on arrival and works on them
+one cycle later. Its ports then feed flops directly, and the record and
+truncation logic in front of the output FIFO has a whole cycle. It ORs the
+beat flags of a line and its truncation into the line's record, fills in the
+delivered count and moves the record into the line status queue.
 
 Line queue
 ----------

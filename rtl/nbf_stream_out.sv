@@ -5,7 +5,8 @@
 // free cycle, where it expands into one beat per line it covers. When the queue
 // is full, records are folded into a merge counter that re-enters the queue as
 // one record once there is room. A data beat that cannot be placed is dropped
-// with the rest of its line, so the ADC side never waits for the stream.
+// with the rest of its line, so the ADC side never waits for the stream. Token
+// and beat are registered on entry and handled one cycle later.
 module nbf_stream_out
   import nbf_pkg::*;
 (
@@ -15,10 +16,7 @@ module nbf_stream_out
     input  logic                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                  tok_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Compute index, beam count and shift are for the datapath
     input  token_t                tok_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  beat_valid_i,
     input  logic   [OutDataW-1:0] beat_data_i,
     input  logic                  beat_sat_i,
@@ -44,6 +42,17 @@ module nbf_stream_out
     logic noch;
     logic [OutDataW-1:0] data;
   } out_beat_t;
+
+  // Input registers
+  logic tok_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Compute index, beam count and shift are for the datapath
+  token_t tok_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic beat_valid_q;
+  logic [OutDataW-1:0] beat_data_q;
+  logic beat_sat_q;
+  logic beat_noch_q;
 
   // Running data line
   logic cur_valid_q, cur_valid_d;
@@ -102,8 +111,35 @@ module nbf_stream_out
     return word;
   endfunction
 
-  assign rec_in  = tok_valid_i && tok_i.rec_valid;
-  assign data_in = tok_valid_i && tok_i.data_valid;
+  // Input registers
+  // A third of the period is budgeted outside each port, and the record logic
+  // in front of the FIFO write enable needs most of a period. We therefore
+  // register the token and beat before any use, and everything below sees them
+  // one cycle late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_valid_q  <= 1'b0;
+      tok_q        <= '0;
+      beat_valid_q <= 1'b0;
+      beat_data_q  <= '0;
+      beat_sat_q   <= 1'b0;
+      beat_noch_q  <= 1'b0;
+    end else begin
+      tok_valid_q  <= tok_valid_i;
+      beat_valid_q <= beat_valid_i;
+      if (tok_valid_i) begin
+        tok_q <= tok_i;
+      end
+      if (beat_valid_i) begin
+        beat_data_q <= beat_data_i;
+        beat_sat_q  <= beat_sat_i;
+        beat_noch_q <= beat_noch_i;
+      end
+    end
+  end
+
+  assign rec_in  = tok_valid_q && tok_q.rec_valid;
+  assign data_in = tok_valid_q && tok_q.data_valid;
 
   always_comb begin
     cur_valid_d        = cur_valid_q;
@@ -125,19 +161,19 @@ module nbf_stream_out
     data_accept        = 1'b0;
 
     // Complete the record with the line's own beat flags
-    own_line           = cur_valid_q && (cur_line_q == tok_i.rec.line_no);
-    rec_full           = tok_i.rec;
+    own_line           = cur_valid_q && (cur_line_q == tok_q.rec.line_no);
+    rec_full           = tok_q.rec;
     rec_full.delivered = '0;
     if (own_line) begin
-      rec_full.flags.truncated = tok_i.rec.flags.truncated | cur_trunc_q;
-      rec_full.flags.output_sat = tok_i.rec.flags.output_sat | cur_sat_q;
-      rec_full.flags.no_channels = tok_i.rec.flags.no_channels | cur_noch_q;
+      rec_full.flags.truncated = tok_q.rec.flags.truncated | cur_trunc_q;
+      rec_full.flags.output_sat = tok_q.rec.flags.output_sat | cur_sat_q;
+      rec_full.flags.no_channels = tok_q.rec.flags.no_channels | cur_noch_q;
       rec_full.delivered = cur_delivered_q;
     end
-    rec_span = MergeW'(tok_i.rec.rep_count) + 1'b1;
+    rec_span = MergeW'(tok_q.rec.rep_count) + 1'b1;
     rec_span_flags = rec_full.flags;
-    if (tok_i.rec.rep_count != '0) begin
-      rec_span_flags = rec_span_flags | tok_i.rec.rep_flags;
+    if (tok_q.rec.rep_count != '0) begin
+      rec_span_flags = rec_span_flags | tok_q.rec.rep_flags;
     end
 
     // Record into the queue, or into the merge counter behind earlier merges
@@ -150,7 +186,7 @@ module nbf_stream_out
         queue_in   = rec_full;
       end else if (!merge_valid_q) begin
         merge_valid_d = 1'b1;
-        merge_first_d = tok_i.rec.line_no;
+        merge_first_d = tok_q.rec.line_no;
         merge_count_d = rec_span;
         merge_flags_d = rec_span_flags;
       end else begin
@@ -176,16 +212,16 @@ module nbf_stream_out
     // Data beat of the running line
     records_waiting = !queue_empty || merge_valid_q || rec_in;
     if (data_in) begin
-      if (!cur_valid_d || (cur_line_d != tok_i.line_no)) begin
+      if (!cur_valid_d || (cur_line_d != tok_q.line_no)) begin
         cur_valid_d     = 1'b1;
-        cur_line_d      = tok_i.line_no;
+        cur_line_d      = tok_q.line_no;
         cur_sat_d       = 1'b0;
         cur_noch_d      = 1'b0;
         cur_trunc_d     = 1'b0;
         cur_delivered_d = '0;
       end
-      cur_sat_d  = cur_sat_d | beat_sat_i;
-      cur_noch_d = cur_noch_d | beat_noch_i;
+      cur_sat_d  = cur_sat_d | beat_sat_q;
+      cur_noch_d = cur_noch_d | beat_noch_q;
       if (!fifo_full && !records_waiting && !cur_trunc_d) begin
         data_accept     = 1'b1;
         cur_delivered_d = cur_delivered_d + 1'b1;
@@ -197,9 +233,9 @@ module nbf_stream_out
     // Output FIFO takes a data beat, or else one end-of-line beat of the head record
     if (data_accept) begin
       fifo_push    = 1'b1;
-      fifo_in.sat  = beat_sat_i;
-      fifo_in.noch = beat_noch_i;
-      fifo_in.data = beat_data_i;
+      fifo_in.sat  = beat_sat_q;
+      fifo_in.noch = beat_noch_q;
+      fifo_in.data = beat_data_q;
     end else if (!fifo_full && !queue_empty) begin
       fifo_push   = 1'b1;
       fifo_in.eol = 1'b1;
@@ -289,7 +325,7 @@ module nbf_stream_out
   end
   assign fifo_pop = m_axis_tvalid_o && m_axis_tready_i;
 
-  assign busy_o   = !fifo_empty || !queue_empty || merge_valid_q || cur_valid_q;
+  assign busy_o   = !fifo_empty || !queue_empty || merge_valid_q || cur_valid_q || tok_valid_q;
 
 `ifndef SYNTHESIS
   // End-of-line beats must enter the FIFO with consecutive line numbers
@@ -307,11 +343,13 @@ module nbf_stream_out
   `NBF_ASSERT(AxisHoldValid, (m_axis_tvalid_o && !m_axis_tready_i) |=> m_axis_tvalid_o)
   `NBF_ASSERT(AxisHoldData, (m_axis_tvalid_o && !m_axis_tready_i) |=> ($stable(m_axis_tdata_o)
                             && $stable(m_axis_tuser_o) && $stable(m_axis_tlast_o)))
-  `NBF_ASSERT(BeatWithToken, beat_valid_i == data_in)
+  `NBF_ASSERT(BeatWithToken, beat_valid_i == (tok_valid_i && tok_i.data_valid))
+  `NBF_ASSERT(BeatRegWithToken, beat_valid_q == data_in)
   `NBF_ASSERT(QueueBound, queue_count <= QueueCountW'(StatusQueueDepth))
   `NBF_ASSERT(FifoBound, fifo_count <= FifoCountW'(OutFifoDepth))
   `NBF_ASSERT(ExpandInRecord, queue_empty || (expand_q <= queue_head.rep_count))
   `NBF_ASSERT(MergeCountFits, !(rec_in && merge_valid_q) || (merge_count_q <= ('1 - rec_span)))
+  `NBF_ASSERT_KNOWN(TokValidKnown, tok_valid_i)
   `NBF_ASSERT_KNOWN(TvalidKnown, m_axis_tvalid_o)
 
 endmodule

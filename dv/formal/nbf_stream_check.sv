@@ -79,8 +79,9 @@ module nbf_stream_check
     assume (u_stream.merge_count_q < MergeLimit);
   end
 
-  // Helper invariants: the queued records and the merge counter cover the waiting lines
-  // exactly, without gap or overlap, from the next end-of-line line to the next record line
+  // Helper invariants: the queued records, the merge counter and the registered record cover
+  // the waiting lines exactly, without gap or overlap, from the next end-of-line line to the
+  // next record line
   logic [LineW-1:0] chain;
   logic chain_ok;
   logic [QueueIdxW-1:0] slot;
@@ -107,6 +108,10 @@ module nbf_stream_check
     if (u_stream.merge_valid_q) begin
       chain_ok = chain_ok && (u_stream.merge_first_q == chain) && (u_stream.merge_count_q != '0);
       chain    = chain + LineW'(u_stream.merge_count_q);
+    end
+    if (u_stream.rec_in) begin
+      chain_ok = chain_ok && (u_stream.tok_q.rec.line_no == chain);
+      chain    = chain + u_stream.tok_q.rec.rep_count + 1'b1;
     end
   end
 
