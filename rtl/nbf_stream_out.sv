@@ -325,7 +325,9 @@ module nbf_stream_out
   end
   assign fifo_pop = m_axis_tvalid_o && m_axis_tready_i;
 
-  assign busy_o   = !fifo_empty || !queue_empty || merge_valid_q || cur_valid_q || tok_valid_q;
+  // Tokens with neither data nor record come every period while ingest runs,
+  // and busy keeps ingest running, so we count only tokens that carry something.
+  assign busy_o = !fifo_empty || !queue_empty || merge_valid_q || cur_valid_q || rec_in || data_in;
 
 `ifndef SYNTHESIS
   // End-of-line beats must enter the FIFO with consecutive line numbers
