@@ -103,6 +103,9 @@ module nbf_regs
   logic                                    writable;
   logic                                    write_hit;
   logic       [   ApbDataW-1:0]            read_data;
+  logic       [   ApbDataW-1:0]            read_data_q;
+  logic                                    mapped_q;
+  logic                                    writable_q;
   logic       [    CntIdxW-1:0]            cnt_index;
   logic       [   CoefIdxW-1:0]            coef_index;
   logic                                    strobe_low;
@@ -294,10 +297,21 @@ module nbf_regs
     endcase
   end
 
+  // Read response
+  // The decode and read mux are registered in the cycle before the access
+  // phase, when paddr_i is already stable, so the port budgets of paddr_i and
+  // prdata_o never meet in one path. The registers have no reset, so an access
+  // held across the release of reset returns the reset values of the block.
+  always_ff @(posedge clk_i) begin
+    read_data_q <= read_data;
+    mapped_q    <= mapped;
+    writable_q  <= writable;
+  end
+
   assign write_hit = write_access && mapped && writable;
-  assign prdata_o = read_access ? read_data : '0;
+  assign prdata_o = read_access ? read_data_q : '0;
   assign pready_o = ready;
-  assign pslverr_o = access && (!mapped || (pwrite_i && !writable));
+  assign pslverr_o = access && (!mapped_q || (pwrite_i && !writable_q));
 
   // Control
   // COEF_COMMIT acts in its own access cycle. When it meets activate_i in the
@@ -461,7 +475,10 @@ module nbf_regs
   // A pop and a push in the same cycle are taken pop first, so a full log
   // still accepts the entry. A clear with a push leaves just the new entry.
   assign log_clear = write_hit && reg_addr == RegCounterClear && strobe_low && pwdata_i[1];
-  assign log_pop = read_access && reg_addr == RegErrLogPop && log_count_q != '0;
+  // The pop follows the valid bit of the entry returned, because a push in
+  // the setup phase of an empty log must not be taken by this read.
+  assign log_pop = read_access && reg_addr == RegErrLogPop && read_data_q[ApbDataW-1] &&
+      log_count_q != '0;
   assign log_head = log_mem_q[log_head_q];
   assign log_count_kept = log_count_q - LogCountW'(log_pop);
   assign log_push = eol_damaged && (log_clear || log_count_kept != LogCountW'(ErrLogDepth));
