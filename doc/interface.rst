@@ -684,7 +684,9 @@ APB4 register file
 Out of reset every access completes in its first access phase (``pready_o``
 high with ``penable_i``). ``pslverr_o`` is set for an unmapped address and for
 a write to a read-only register, and such a write changes nothing. Byte lanes
-with ``pstrb_i`` low are not written. Address bits 1:0 are ignored.
+with ``pstrb_i`` low are not written. Address bits 1:0 are ignored. A read
+returns the value the register held in the cycle before the access phase
+completes, which is the setup phase out of reset.
 
 .. list-table:: Register map
    :header-rows: 1
