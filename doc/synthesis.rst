@@ -263,11 +263,11 @@ No path fails, so nothing has to change in the RTL for the reduced build. The
 paths with the least margin are the ones to watch after placement and at the
 product size:
 
-- ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` are combinational
+- ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` were combinational
   from ``paddr_i`` through the ``unique case`` decode and read mux, so the path
-  uses both port budgets. If it fails, the read mux can be evaluated in the
-  APB setup phase, when ``paddr_i`` is already stable, and ``prdata_o`` driven
-  from a register in the access phase.
+  used both port budgets. The first two rows of the table were timed that way.
+  The path failed in the unit layout, and the read mux and decode are now
+  registered in the setup phase (see Layout results).
 - ``nbf_line_ctrl`` queue pointers. ``fetch_ptr_d`` is updated by a chain of
   compare and increment steps in one ``always_comb`` (the swap, the
   retirements and the trigger each compare the running ``fetch_ptr_d`` with
@@ -391,26 +391,94 @@ the core ``VDD``. The macros keep a 10 um placement halo.
 Layout results
 ~~~~~~~~~~~~~~
 
-Only the stream output has been run so far, and it has not passed. The run
-below was started with ``make pnr UNIT=stream_out`` on commit ``bba29df``
-(three cores, on a shared machine).
+The runs below were made on a shared machine with three cores each (two for
+the first ``regs`` run). No run has reached the end of the flow yet, so
+``make pnr-report`` has no summary line for any unit. The figures come from
+the flow's metrics (``logs/.../*.json``) and reports of the last stage that
+each run finished, and slack after global routing is the flow's estimate from
+the global routes.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Size
+     - Cells
      - Result
+     - Command and commit
    * - ``stream_out``
-     - 12,330 cells after synthesis, 21,159 after clock tree synthesis and
-       hold repair (5,323 hold buffers)
+     - no parameters
+     - 12,330 after synthesis, 21,159 after clock tree synthesis and hold
+       repair (5,323 hold buffers)
      - failed setup, -0.233 ns at the slow corner after global routing
        (hold +0.205 ns). Detailed routing was unfinished, with 8,763
        violations after its first iteration, when the run was stopped
-   * - ``line_ctrl``, ``regs``, ``ingest``, ``delay_gen``, ``sum``,
-       ``interp``, ``sample_mem``, ``table_fetch``
+     - ``make pnr UNIT=stream_out``, ``bba29df``
+   * - ``regs``, first run
+     - NCH = 2
+     - 11,899 after synthesis, 18,941 after clock tree synthesis and hold
+       repair (2,298 hold buffers), 18,991 after global routing
+     - failed setup, -0.543 ns at the slow corner after global routing (TNS
+       -8.56 ns, every failing endpoint a bit of ``prdata_o``), hold
+       +0.200 ns. Detailed routing left 14,269 violations after its first
+       iteration and 7,268 after the second, mostly shorts and spacing on
+       Metal2
+     - ``NBF_PNR_CORES=2 make pnr UNIT=regs``, ``b768dc6``
+   * - ``regs``, second run
+     - NCH = 2
+     - 18,695 after clock tree synthesis and hold repair (4,367 hold
+       buffers), 18,752 after global routing
+     - failed setup, -0.020 ns at the slow corner after global routing (TNS
+       -0.150 ns, 8 endpoints, all recovery checks of the reset), hold
+       +0.200 ns. We stopped the run at the start of detailed routing
+     - ``make pnr UNIT=regs``, ``5c6fde5``
+   * - ``ingest``
+     - NCH = 2
+     - 2,190 after synthesis, 2,762 after clock tree synthesis and hold
+       repair (522 hold buffers)
+     - met setup and hold after global routing (setup +2.554 ns, hold
+       +0.209 ns). Detailed routing left 1,261 violations after its first
+       iteration and 560 after the second, and was still running
+     - ``make pnr UNIT=ingest``, ``c47dd3c``
+   * - ``line_ctrl``, ``delay_gen``, ``sum``, ``interp``, ``sample_mem``,
+       ``table_fetch``
+     -
+     -
      - not run
      -
+
+The first ``regs`` run failed on the APB read path. ``prdata_o`` was
+combinational from ``paddr_i`` through the address decode and the read mux,
+so the path had to fit between the two 3.5 ns port budgets. The worst bit
+(``paddr_i[2]`` to ``prdata_o[10]``) took 3.7 ns for a mux4, eight cell levels
+and the buffers of the address fanout. The read mux, ``mapped`` and
+``writable`` are now registered in every cycle, and the access phase returns
+the value registered in the cycle before it (the setup phase, when
+``paddr_i`` is already stable). A read therefore sees the registers one cycle
+earlier than before. The error log pop now also needs the valid bit of the
+registered entry, because a push in the setup phase of an empty log would
+otherwise be popped without being read. The top-level tests ``registers``,
+``regs_reset_access``, ``regs_irq_sources``, ``regs_log_counters``,
+``regs_shadow_timing``, ``regs_commit_fetch``, ``reset_first_cycle``,
+``reset_all_ports``, ``watchdog`` and ``random_errors`` pass on the change, as
+do ``make lint`` and ``make elab``.
+
+In the second run the read path is no longer among the twelve worst paths of
+the clock group, whose worst path has +0.15 ns and ends at
+``coef_shadow_q`` (from the global routing result, timed again with its
+parasitics). The remaining failure is the recovery check of the reset at the
+coefficient outputs (``coef_o[7xx]``), 8 endpoints at -0.020 ns. The unit's ``rst_ni`` enters
+with the 3.5 ns input budget and reaches about 3,000 flops through a chain of
+16 buffers (``place*`` cells, mostly ``sg13g2_buf_1``) that placement built
+instead of a balanced tree, so the miss is in the reset buffering and not in
+the logic. In the first run the same check had 0.76 ns of slack. Both
+attempts of this unit are used, so its best figure is the -0.020 ns of the
+second run.
+
+Detailed routing is the slow part of every run here. An iteration of the
+first ``regs`` run took about 21 minutes on the shared machine, and global
+routing reports no overflow on any layer, so the violations come from the
+detailed router's first passes on Metal2 rather than from congestion.
 
 The failing path of the stream output starts at ``tok_i`` (the line number of
 the token from the summation, bit 76) and ends at the FIFO entries
