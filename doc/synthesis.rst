@@ -381,12 +381,12 @@ the core ``VDD``. The macros keep a 10 um placement halo.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made on a shared machine with three cores each (two for
-the first ``regs`` run). No run has reached the end of the flow yet, so
-``make pnr-report`` has no summary line for any unit. The figures come from
-the flow's metrics (``logs/.../*.json``) and reports of the last stage that
-each run finished, and slack after global routing is the flow's estimate from
-the global routes.
+The runs below were made on a shared machine with two or three cores each.
+Only the second run of the stream output reached the end of the flow, and its
+figures are the summary line of ``make pnr-report UNIT=stream_out``. The
+figures of the other runs come from the flow's metrics (``logs/.../*.json``)
+and reports of the last stage that each run finished, and slack after global
+routing is the flow's estimate from the global routes.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +404,15 @@ the global routes.
        (hold +0.205 ns). Detailed routing was unfinished, with 8,763
        violations after its first iteration, when the run was stopped
      - ``make pnr UNIT=stream_out``, ``bba29df``
+   * - ``stream_out``, second run
+     - no parameters
+     - 12,819 after synthesis, 22,052 at the end (5,820 hold buffers),
+       387,354 um2
+     - passes. Every net routed, no DRC violation, setup +2.055 ns (slow)
+       and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast).
+       Detailed routing went from 9,393 violations to none in five
+       iterations. The run took about 115 minutes
+     - ``NBF_PNR_CORES=2 make pnr UNIT=stream_out``, ``ad009fe``
    * - ``regs``, first run
      - NCH = 2
      - 11,899 after synthesis, 18,941 after clock tree synthesis and hold
@@ -470,15 +479,18 @@ first ``regs`` run took about 21 minutes on the shared machine, and global
 routing reports no overflow on any layer, so the violations come from the
 detailed router's first passes on Metal2 rather than from congestion.
 
-The failing path of the stream output starts at ``tok_i`` (the line number of
-the token from the summation, bit 76) and ends at the FIFO entries
-(``u_out_fifo.mem_q[*][*]``). It compares the token's line number with
-``cur_line_q`` (``own_line``), decides ``fifo_push`` and decodes the write
-enable of the 32 entries, 12 cell levels after the 3.5 ns input budget plus a
-buffer tree for the fanout. A hold buffer (0.61 ns at the slow corner) sits
-on the same leg, because the entry's own feedback path needs it. The fix
-belongs in the RTL: registering the token and beat inputs of
-``nbf_stream_out`` takes the input budget out of this path.
+In the first run of the stream output, the failing path started at ``tok_i``
+(the line number of the token from the summation) and ended at the FIFO
+entries (``u_out_fifo.mem_q[*][*]``). It compared the token's line number with
+``cur_line_q``, decided ``fifo_push`` and decoded the write enable of the 32
+entries, 12 cell levels after the 3.5 ns input budget plus a buffer tree for
+the fanout. The token and beat inputs of ``nbf_stream_out`` are now
+registered before any use, so every decision is made one cycle later from
+registers. In the second run the worst setup path starts at ``cur_line_q``
+and goes through the same compare and decode with +1.50 ns after global
+routing. That run predates one later change to the unit, which counts only
+registered tokens that carry data or a record in ``busy_o`` (two gates on an
+output), and was not repeated.
 
 The power grid over the SRAM macros has not been through a run yet, because
 neither macro unit has been laid out.

@@ -97,7 +97,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Synthesis, product size (64 channels, 4 beams) | 1,987,885 cells after fanout repair, 29.2 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +1.151 ns at the slow corner at 96 MHz, 0 failing endpoints, 115 min for synthesis and timing | `make synth` |
 | Synthesis, reduced build (16 channels, 2 beams) | 315,595 cells after fanout repair, 4.99 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.179 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631; scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match | `make gls` |
-| Layout, stream output alone | 12,330 cells after synthesis, setup -0.233 ns at the slow corner after global routing, detailed routing not finished | `make pnr UNIT=stream_out` |
+| Layout, stream output alone | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
