@@ -204,8 +204,32 @@ Later findings
        after its own line, and a retirement waits until ``GAP`` periods
        after the last trigger. Only non-empty lines take entries, at most 30.
      - ``queue_worst`` (peak 30 entries, 752 end-of-line beats for 752
-       lines)
+       lines), assertions ``QueueWithinBound`` and ``LineRecordInTime`` in
+       every test, proof ``line_queue``
+     - test passes, proof undecided
+   * - Line control had grown to about 726 lines of logic in one module, past
+       the size at which a module is split.
+     - minor
+     - The trigger, frame and watchdog (``nbf_line_trigger``) and the records
+       (``nbf_line_records``) are modules of their own, connected by name,
+       with no change of behaviour.
+     - every top-level test, and the mutant runner finds the line of every
+       row
      - passes
+   * - ``FRAME_LENGTH`` written as 0. A valid line of length 0 never closed
+       its window, so its entry never left the line queue and no later line
+       got its end of line.
+     - critical
+     - A commit clamps the frame length to 1 to 16,384.
+     - ``length_zero``
+     - passes
+   * - ``CTRL.ENABLE`` cleared in an active frame with a short ``WATCHDOG``.
+       The watchdog kept retiring lines, so line control stayed busy and the
+       ingest never unlocked.
+     - major
+     - The watchdog stops with ``ENABLE``, like the trigger.
+     - no test yet, found by reading the RTL
+     - fixed, not run
    * - A table rejected on its header long before its line's trigger. Line
        control kept one descriptor for the untriggered line, and the rejected
        table held it until the trigger, so the next table (1,834 words) was
