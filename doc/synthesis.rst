@@ -392,11 +392,18 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The runs below were made on a shared machine with three cores each (two for
-the first ``regs`` run). No run has reached the end of the flow yet, so
-``make pnr-report`` has no summary line for any unit. The figures come from
-the flow's metrics (``logs/.../*.json``) and reports of the last stage that
-each run finished, and slack after global routing is the flow's estimate from
-the global routes.
+the first ``regs`` run). The ingest is the only unit that has passed, and
+``make pnr-report UNIT=ingest`` prints its summary line:
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
+
+For the runs that did not reach the end of the flow, the figures come from the
+flow's metrics (``logs/.../*.json``) and reports of the last stage that each
+run finished. Slack after global routing is the flow's estimate from the
+global routes.
 
 .. list-table::
    :header-rows: 1
@@ -435,10 +442,10 @@ the global routes.
    * - ``ingest``
      - NCH = 2
      - 2,190 after synthesis, 2,762 after clock tree synthesis and hold
-       repair (522 hold buffers)
-     - met setup and hold after global routing (setup +2.554 ns, hold
-       +0.209 ns). Detailed routing left 1,261 violations after its first
-       iteration and 560 after the second, and was still running
+       repair (522 hold buffers) and at the end, 41,606 um2
+     - passed. Setup +2.941 ns slow and +5.170 ns fast, hold +0.392 ns slow
+       and +0.176 ns fast, no DRC violation after the fifth iteration of
+       detailed routing, no unrouted net. The run took 17 minutes
      - ``make pnr UNIT=ingest``, ``c47dd3c``
    * - ``line_ctrl``, ``delay_gen``, ``sum``, ``interp``, ``sample_mem``,
        ``table_fetch``
