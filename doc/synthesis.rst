@@ -447,8 +447,13 @@ global routes.
        and +0.176 ns fast, no DRC violation after the fifth iteration of
        detailed routing, no unrouted net. The run took 17 minutes
      - ``make pnr UNIT=ingest``, ``c47dd3c``
-   * - ``line_ctrl``, ``delay_gen``, ``sum``, ``interp``, ``sample_mem``,
-       ``table_fetch``
+   * - ``line_ctrl``
+     - NCH = 2, NBEAM = 2
+     - 36,959 after synthesis
+     - no result yet, the run was in global placement when this table was
+       written
+     - ``make pnr UNIT=line_ctrl``, ``c47dd3c``
+   * - ``delay_gen``, ``sum``, ``interp``, ``sample_mem``, ``table_fetch``
      -
      -
      - not run
