@@ -392,12 +392,13 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The runs below were made on a shared machine with three cores each (two for
-the first ``regs`` run). The ingest is the only unit that has passed, and
-``make pnr-report UNIT=ingest`` prints its summary line:
+the first ``regs`` run). Two runs reached the end of the flow, and ``make
+pnr-report`` prints their summary lines (the ingest passes):
 
 .. code-block:: text
 
    unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   regs           18996      0     366739     -0.425      1.679     0.359     0.172     0        0  FAIL   b768dc6
    ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
 
 For the runs that did not reach the end of the flow, the figures come from the
@@ -424,12 +425,13 @@ global routes.
    * - ``regs``, first run
      - NCH = 2
      - 11,899 after synthesis, 18,941 after clock tree synthesis and hold
-       repair (2,298 hold buffers), 18,991 after global routing
-     - failed setup, -0.543 ns at the slow corner after global routing (TNS
-       -8.56 ns, every failing endpoint a bit of ``prdata_o``), hold
-       +0.200 ns. Detailed routing left 14,269 violations after its first
-       iteration and 7,268 after the second, mostly shorts and spacing on
-       Metal2
+       repair (2,298 hold buffers), 18,996 at the end, 366,739 um2
+     - failed setup, -0.425 ns slow and +1.679 ns fast at the end (-0.543 ns
+       after global routing, every failing endpoint a bit of ``prdata_o``),
+       hold +0.359 ns slow and +0.172 ns fast, no DRC violation, no
+       unrouted net. Detailed routing went from 14,269 violations after its
+       first iteration (mostly shorts and spacing on Metal2) to none after
+       the seventh. The run took 2 hours 42 minutes
      - ``NBF_PNR_CORES=2 make pnr UNIT=regs``, ``b768dc6``
    * - ``regs``, second run
      - NCH = 2
@@ -484,13 +486,14 @@ with the 3.5 ns input budget and reaches about 3,000 flops through a chain of
 16 buffers (``place*`` cells, mostly ``sg13g2_buf_1``) that placement built
 instead of a balanced tree, so the miss is in the reset buffering and not in
 the logic. In the first run the same check had 0.76 ns of slack. Both
-attempts of this unit are used, so its best figure is the -0.020 ns of the
-second run.
+attempts of this unit are used. Its best figure is the -0.020 ns of the
+second run after global routing, and the best figure at the end of the flow is
+the -0.425 ns of the first run.
 
-Detailed routing is the slow part of every run here. An iteration of the
-first ``regs`` run took about 21 minutes on the shared machine, and global
-routing reports no overflow on any layer, so the violations come from the
-detailed router's first passes on Metal2 rather than from congestion.
+Detailed routing is the slow part of every run here. The first iterations of
+the first ``regs`` run took about 21 minutes each on the shared machine. Global
+routing reports no overflow on any layer, and the violations of the first
+iterations were cleared by the detailed router itself.
 
 The failing path of the stream output starts at ``tok_i`` (the line number of
 the token from the summation, bit 76) and ends at the FIFO entries
