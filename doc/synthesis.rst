@@ -382,11 +382,20 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The runs below were made on a shared machine with two or three cores each.
-Only the second run of the stream output reached the end of the flow, and its
-figures are the summary line of ``make pnr-report UNIT=stream_out``. The
-figures of the other runs come from the flow's metrics (``logs/.../*.json``)
-and reports of the last stage that each run finished, and slack after global
-routing is the flow's estimate from the global routes.
+Three runs reached the end of the flow, and ``make pnr-report`` prints their
+summary lines (the stream output and the ingest pass):
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   stream_out     22052      0     387354      2.055      5.126     0.356     0.154     0        0  met    ad009fe
+   regs           18996      0     366739     -0.425      1.679     0.359     0.172     0        0  FAIL   b768dc6
+   ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
+
+For the runs that did not reach the end of the flow, the figures come from the
+flow's metrics (``logs/.../*.json``) and reports of the last stage that each
+run finished. Slack after global routing is the flow's estimate from the
+global routes.
 
 .. list-table::
    :header-rows: 1
@@ -416,12 +425,13 @@ routing is the flow's estimate from the global routes.
    * - ``regs``, first run
      - NCH = 2
      - 11,899 after synthesis, 18,941 after clock tree synthesis and hold
-       repair (2,298 hold buffers), 18,991 after global routing
-     - failed setup, -0.543 ns at the slow corner after global routing (TNS
-       -8.56 ns, every failing endpoint a bit of ``prdata_o``), hold
-       +0.200 ns. Detailed routing left 14,269 violations after its first
-       iteration and 7,268 after the second, mostly shorts and spacing on
-       Metal2
+       repair (2,298 hold buffers), 18,996 at the end, 366,739 um2
+     - failed setup, -0.425 ns slow and +1.679 ns fast at the end (-0.543 ns
+       after global routing, every failing endpoint a bit of ``prdata_o``),
+       hold +0.359 ns slow and +0.172 ns fast, no DRC violation, no
+       unrouted net. Detailed routing went from 14,269 violations after its
+       first iteration (mostly shorts and spacing on Metal2) to none after
+       the seventh. The run took 2 hours 42 minutes
      - ``NBF_PNR_CORES=2 make pnr UNIT=regs``, ``b768dc6``
    * - ``regs``, second run
      - NCH = 2
@@ -434,13 +444,18 @@ routing is the flow's estimate from the global routes.
    * - ``ingest``
      - NCH = 2
      - 2,190 after synthesis, 2,762 after clock tree synthesis and hold
-       repair (522 hold buffers)
-     - met setup and hold after global routing (setup +2.554 ns, hold
-       +0.209 ns). Detailed routing left 1,261 violations after its first
-       iteration and 560 after the second, and was still running
+       repair (522 hold buffers) and at the end, 41,606 um2
+     - passed. Setup +2.941 ns slow and +5.170 ns fast, hold +0.392 ns slow
+       and +0.176 ns fast, no DRC violation after the fifth iteration of
+       detailed routing, no unrouted net. The run took 17 minutes
      - ``make pnr UNIT=ingest``, ``c47dd3c``
-   * - ``line_ctrl``, ``delay_gen``, ``sum``, ``interp``, ``sample_mem``,
-       ``table_fetch``
+   * - ``line_ctrl``
+     - NCH = 2, NBEAM = 2
+     - 36,959 after synthesis
+     - no result yet, the run was in global placement when this table was
+       written
+     - ``make pnr UNIT=line_ctrl``, ``c47dd3c``
+   * - ``delay_gen``, ``sum``, ``interp``, ``sample_mem``, ``table_fetch``
      -
      -
      - not run
@@ -471,13 +486,14 @@ with the 3.5 ns input budget and reaches about 3,000 flops through a chain of
 16 buffers (``place*`` cells, mostly ``sg13g2_buf_1``) that placement built
 instead of a balanced tree, so the miss is in the reset buffering and not in
 the logic. In the first run the same check had 0.76 ns of slack. Both
-attempts of this unit are used, so its best figure is the -0.020 ns of the
-second run.
+attempts of this unit are used. Its best figure is the -0.020 ns of the
+second run after global routing, and the best figure at the end of the flow is
+the -0.425 ns of the first run.
 
-Detailed routing is the slow part of every run here. An iteration of the
-first ``regs`` run took about 21 minutes on the shared machine, and global
-routing reports no overflow on any layer, so the violations come from the
-detailed router's first passes on Metal2 rather than from congestion.
+Detailed routing is the slow part of every run here. The first iterations of
+the first ``regs`` run took about 21 minutes each on the shared machine. Global
+routing reports no overflow on any layer, and the violations of the first
+iterations were cleared by the detailed router itself.
 
 In the first run of the stream output, the failing path started at ``tok_i``
 (the line number of the token from the summation) and ended at the FIFO
