@@ -97,7 +97,9 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Synthesis, product size (64 channels, 4 beams) | 1,987,885 cells after fanout repair, 29.2 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +1.151 ns at the slow corner at 96 MHz, 0 failing endpoints, 115 min for synthesis and timing | `make synth` |
 | Synthesis, reduced build (16 channels, 2 beams) | 315,595 cells after fanout repair, 4.99 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.179 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631; scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match | `make gls` |
-| Layout, stream output alone | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
+| Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
+| Layout, ingest (2 channels) | 2,762 cells, every net routed, no DRC violation, setup +2.941 ns (slow) and +5.170 ns (fast), hold +0.392 ns (slow) and +0.176 ns (fast), on commit `c47dd3c` | `make pnr UNIT=ingest` |
+| Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
@@ -110,7 +112,7 @@ length, stream output input and APB read changes.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Only the stream output has been through the flow. It fails setup by 0.233 ns after global routing on the path from the token input to the output FIFO write enable, and detailed routing did not finish. The other eight units have not been run, and the SRAM power grid has never been through a run. |
+| Layout | Three of the nine units have been through the flow. The stream output and the ingest pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). The line control run had not finished, and the delay generator, summation, interpolator, sample memory and table fetch have not been run, so the SRAM power grid has never been through a run. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step did not finish within the 30 minutes that `make formal` allows. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
