@@ -42,7 +42,8 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
 
 The interface specification is `doc/interface.rst`. The design, the review of
 the plan and the accuracy study are in `doc/`. The block is not released yet:
-the layout flow and the gate-level check do not pass (see the known issues).
+six of the nine units have not been laid out and the register file misses
+setup in layout (see the known issues).
 
 ## Layout
 
