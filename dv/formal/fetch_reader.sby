@@ -9,7 +9,6 @@ depth 2
 
 [engines]
 smtbmc bitwuzla
-smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS nbf_pkg.sv nbf_tf_reader.sv nbf_fv_reader.sv --top nbf_fv_reader
