@@ -88,7 +88,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
 | Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
-| Coverage of `rtl/` | 99.5 % of lines (369 of 371) and 98.8 % of branches (646 of 654) over the 82 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
+| Coverage of `rtl/` | 99.5 % of lines (372 of 374) and 98.8 % of branches (654 of 662) over the 83 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) is undecided after 30 minutes and listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15) | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
@@ -128,4 +128,4 @@ length, stream output input and APB read changes.
 | `ENABLE` cleared in a frame | No test clears `CTRL.ENABLE` while a frame is active, so the drain and unlock that the specification states are not checked at the top level. A watchdog that kept retiring lines after `ENABLE` was cleared would have kept the block from unlocking, and it now stops with `ENABLE`. |
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `make ci` takes longer than the half hour it aims at, because `line_records` alone takes about 13 minutes (16 minutes in the last run), `line_queue` runs into its 30-minute limit, and the mutant copies of m04 and m13 need the product-size build. |
+| CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs run beside the simulations, and `line_queue` runs into its 30-minute limit, `line_records` takes about 15 minutes, and the mutant copies of m04 and m13 need the product-size build. |
