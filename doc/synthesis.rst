@@ -452,8 +452,10 @@ global routes.
    * - ``line_ctrl``
      - NCH = 2, NBEAM = 2
      - 36,959 after synthesis
-     - no result yet, the run was in global placement when this table was
-       written
+     - no result. Setup -0.909 ns at the slow corner after detailed
+       placement, before clock tree synthesis and timing repair (33,440
+       cells). We stopped the run in clock tree synthesis after about
+       50 minutes, and its worst paths were not analysed
      - ``make pnr UNIT=line_ctrl``, ``c47dd3c``
    * - ``delay_gen``, ``sum``, ``interp``, ``sample_mem``, ``table_fetch``
      -

@@ -113,7 +113,7 @@ length, stream output input and APB read changes.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Three of the nine units have been through the flow. The stream output and the ingest pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). The line control run had not finished, and the delay generator, summation, interpolator, sample memory and table fetch have not been run, so the SRAM power grid has never been through a run. |
+| Layout | Three of the nine units have been through the flow. The stream output and the ingest pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). The line control run showed -0.909 ns of setup slack after placement, before timing repair, and was stopped in clock tree synthesis, and the delay generator, summation, interpolator, sample memory and table fetch have not been run, so the SRAM power grid has never been through a run. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step did not finish within the 30 minutes that `make formal` allows. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
