@@ -190,7 +190,8 @@ module nbf_stream_out
         merge_count_d = rec_span;
         merge_flags_d = rec_span_flags;
       end else begin
-        merge_count_d = merge_count_q + rec_span;
+        // Saturate, so a stall past the counter's range loses only the lines past it
+        merge_count_d = (merge_count_q > ~rec_span) ? '1 : merge_count_q + rec_span;
         merge_flags_d = merge_flags_q | rec_span_flags;
       end
     end
