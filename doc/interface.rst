@@ -518,8 +518,9 @@ line numbers once the queue has room. Merged beats report 0 samples
 delivered. The merge counter holds up to 2^24 - 1 lines, so a single stall
 of the stream must end before that many lines end behind a full queue (0.35 s
 at one retirement per sample period, far longer at real line periods). The
-end-of-line beats of lines past that count are lost, and the line numbers
-of the beats that follow show the gap.
+end-of-line beats of lines past that count are lost. The 16-bit line
+numbers of the beats that follow show the gap, unless the count lost is a
+multiple of 65,536.
 
 A data beat that is due when the output FIFO is full, or while end-of-line
 records wait to enter the FIFO, is dropped together with the rest of its line,

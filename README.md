@@ -122,7 +122,7 @@ length, stream output input and APB read changes.
 | Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
 | Fault campaign limits | Triggers are placed only where the table timing is certain, campaign tables are capped at 560 words, and the campaign's faults never reach `TABLE_AXI`, `CHANNEL_FAULT`, `OUTPUT_SAT`, `TRUNCATED`, `DELAY_CLAMPED`, `NO_CHANNELS` or `MISSING_TRIGGER`. Directed tests cover those flags. |
 | Counter saturation | `COUNTER_SAT` is shown by the `regs_counters` proof only, because no simulation reaches 0xFFFFFFFF. |
-| Merge counter width | The 24-bit merge counter of the stream output holds 2^24 - 1 lines, so a stall of the stream across more line ends than that (about 0.35 s at one retirement per sample period) loses the end-of-line beats past that count. The counter saturates there, and the gap shows in the line numbers of the beats that follow. The specification states this limit, and an assertion catches it in simulation. |
+| Merge counter width | The 24-bit merge counter of the stream output holds 2^24 - 1 lines, so a stall of the stream across more line ends than that (about 0.35 s at one retirement per sample period) loses the end-of-line beats past that count. The counter saturates there, and the gap shows in the 16-bit line numbers of the beats that follow unless the count lost is a multiple of 65,536. The specification states this limit, and an assertion catches it in simulation. |
 | Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
 | Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
 | `ENABLE` cleared in a frame | No test clears `CTRL.ENABLE` while a frame is active, so the drain and unlock that the specification states are not checked at the top level. A watchdog that kept retiring lines after `ENABLE` was cleared would have kept the block from unlocking, and it now stops with `ENABLE`. |
