@@ -17,7 +17,20 @@ typedef struct {
   bit [31:0] data;
 } nbf_action_t;
 
+// A write of CTRL.ENABLE in the plan, with the lines triggered or retired before it
+typedef struct {
+  int index;
+  bit enable;
+  int lines_before;
+  int slack;
+  int drain_deadline;
+} nbf_enable_t;
+
 class nbf_env;
+  // Periods after an ENABLE set in which a trigger is surely ignored, and by which the lock is sure
+  localparam int LockPeriods = 8;
+  localparam int RelockSettle = 24;
+
   virtual nbf_ctl_if ctl;
   virtual nbf_apb_if apb_vif;
   string test;
@@ -35,6 +48,7 @@ class nbf_env;
   nbf_stim stim;
   nbf_line lines[$];
   nbf_action_t actions[$];
+  nbf_enable_t enables[$];
   int lead = 16;
   bit model_only;
   string out_file = "";
@@ -52,6 +66,7 @@ class nbf_env;
   bit [63:0] ch_enable = '1;
   int coef[64];
   bit enabled;
+  bit frame_committed = 1'b1;
 
   nbf_rng mem_rng;
   nbf_rng sink_rng;
@@ -181,13 +196,94 @@ class nbf_env;
 
   // Line planning, in index order
   function void plan_commit(nbf_frame f);
+    if (enables.size() > 0 && !enables[$].enable)
+      nbf_log::error("plan: a commit sets ENABLE, so it cannot be planned while ENABLE is clear");
     frame = f;
     table_index = 0;
+    frame_committed = 1'b1;
   endfunction
 
+  // ENABLE clear and set
+  // The CTRL write of a clear planned at index d lands in period d + 1, so a trigger up to d - 1
+  // is counted and one from d + 2 on is ignored. Setting ENABLE at e starts a lock that watches
+  // 8 periods from e + 2, so triggers up to e + 8 are ignored as well. The specification does
+  // not say whether the frame and the watchdog count outlast the clear, so the plan needs a
+  // commit after each set before it counts a trigger or a retirement again.
+  function void plan_disable(int index, int slack = 64);
+    nbf_enable_t ev;
+    if (enables.size() > 0 && !enables[$].enable)
+      nbf_log::error($sformatf("plan: ENABLE cleared at %0d while already clear", index));
+    if (stim.trig_index.size() > 0 && stim.trig_index[$] >= index)
+      nbf_log::error(
+          $sformatf(
+          "plan: ENABLE cleared at %0d, not after the trigger at %0d", index, stim.trig_index[$]));
+    ev.index = index;
+    ev.enable = 1'b0;
+    ev.lines_before = lines.size();
+    ev.slack = slack;
+    ev.drain_deadline = index;
+    enables.push_back(ev);
+  endfunction
+
+  function void plan_enable(int index);
+    nbf_enable_t ev;
+    if (enables.size() == 0 || enables[$].enable)
+      nbf_log::error($sformatf("plan: ENABLE set at %0d while already set", index));
+    ev.index = index;
+    ev.enable = 1'b1;
+    ev.lines_before = lines.size();
+    ev.slack = 0;
+    ev.drain_deadline = index;
+    enables.push_back(ev);
+    frame_committed = 1'b0;
+  endfunction
+
+  // Whether a trigger or retirement at this index counts, with an error where the plan would
+  // rely on the cycle in which a CTRL write lands
+  function bit counted_at(int index, string what);
+    nbf_enable_t ev;
+    if (enables.size() == 0) return 1'b1;
+    ev = enables[$];
+    if (index < ev.index) begin
+      nbf_log::error($sformatf(
+                     "plan: %s at %0d before the ENABLE write at %0d", what, index, ev.index));
+      return 1'b0;
+    end
+    if (!ev.enable) begin
+      if (index <= ev.index + 1)
+        nbf_log::error(
+            $sformatf(
+            "plan: %s at %0d in the period that ENABLE is cleared (%0d)", what, index, ev.index));
+      return 1'b0;
+    end
+    if (index <= ev.index + LockPeriods) return 1'b0;
+    if (index < ev.index + RelockSettle)
+      nbf_log::error(
+          $sformatf(
+          "plan: %s at %0d while the lock after ENABLE at %0d settles", what, index, ev.index));
+    else if (!frame_committed)
+      nbf_log::error(
+          $sformatf(
+          "plan: %s at %0d with no commit since ENABLE was set at %0d", what, index, ev.index));
+    return 1'b1;
+  endfunction
+
+  // A trigger that the block does not count is still pulsed, and gives no line (null)
   function nbf_line plan_trigger(int index, bit phase = 1'b0);
-    nbf_line ln = new();
+    nbf_line ln;
     if (phase_forced) phase = force_phase;
+
+    // Pulses need a low cycle between them to give two rising edges
+    if (stim.trig_index.size() > 0
+        && 2 * index + int'(phase) < 2 * stim.trig_index[$] + int'(stim.trig_phase[$]) + 2)
+      nbf_log::error($sformatf(
+                     "plan: trigger at %0d phase %0d runs into the one before", index, phase));
+    if (!counted_at(index, "trigger")) begin
+      stim.add_trigger(index, phase);
+      return null;
+    end
+
+    ln = new();
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.trig_phase = phase;
@@ -202,11 +298,6 @@ class nbf_env;
     ln.ch_enable = ch_enable;
     ln.coef = coef;
     table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
-    // Pulses need a low cycle between them to give two rising edges
-    if (stim.trig_index.size() > 0
-        && 2 * index + int'(phase) < 2 * stim.trig_index[$] + int'(stim.trig_phase[$]) + 2)
-      nbf_log::error($sformatf(
-                     "plan: trigger at %0d phase %0d runs into the one before", index, phase));
     lines.push_back(ln);
     stim.add_trigger(index, phase);
     return ln;
@@ -215,6 +306,8 @@ class nbf_env;
   // A line the watchdog retires at about this index
   function nbf_line plan_retire(int index);
     nbf_line ln = new();
+    if (!counted_at(index, "retirement"))
+      nbf_log::error($sformatf("plan: retirement at %0d while ENABLE is clear or locking", index));
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.retired = 1'b1;
@@ -253,6 +346,10 @@ class nbf_env;
   function void evaluate();
     if (!model_only) lead = int'((adc.cycle - lock_cycle) / 2) + 3;
     model.ingest(stim, lead, stuck_run);
+    model.relocks.delete();
+    // The lock lands about ten periods after the ENABLE write, and no plan puts a channel event
+    // near it
+    foreach (enables[k]) if (enables[k].enable) model.relocks.push_back(enables[k].index + 10);
     model.sequence_lines(lines);
     foreach (lines[j]) begin
       nbf_line ln = lines[j];
@@ -292,6 +389,13 @@ class nbf_env;
                        ln.window_end,
                        stim.nper
                        ));
+    end
+
+    // Lines in flight at a clear must all end before the ingest unlocks
+    foreach (enables[k]) begin
+      int n = enables[k].lines_before;
+      if (!enables[k].enable && n > 0 && lines[n-1].deadline > enables[k].drain_deadline)
+        enables[k].drain_deadline = lines[n-1].deadline;
     end
   endfunction
 

@@ -9,6 +9,8 @@ class nbf_model;
   bit [31:0] crc_table[256];
   // Flags that still leave a valid line's data checked
   bit [15:0] exact_flags = '0;
+  // Plan indices at which the ingest locks again after ENABLE is set
+  int relocks[$];
 
   localparam byte EventSat = 8'h01;
   localparam byte EventMisaligned = 8'h02;
@@ -265,6 +267,25 @@ class nbf_model;
         continue;
       end
       ln.swap = ln.w0 + Lag - Gap;
+
+      // The specification does not say whether the first swap after a new lock counts channel
+      // events from the previous swap or from the lock, so a plan must leave none between them
+      foreach (relocks[r]) begin
+        if (relocks[r] <= prev_swap || relocks[r] > ln.swap) continue;
+        for (int c = 0; c < NCH; c++) begin
+          for (int p = prev_swap; p < relocks[r]; p++) begin
+            if ((event_at(c, p) & (EventStuck | EventMisaligned)) != 0) begin
+              nbf_log::error($sformatf(
+                             "plan: channel %0d event at %0d, between the swap at %0d and a new lock",
+                             c,
+                             p,
+                             prev_swap
+                             ));
+              break;
+            end
+          end
+        end
+      end
       ln.excluded = '0;
       for (int c = 0; c < NCH; c++) begin
         bit hit = !ln.ch_enable[c];

@@ -37,6 +37,28 @@ plan starts the ADC driver sends zeros with valid, which lets the block lock.
 A line triggered at index `w0` is computed at `w0 + n + 504`, so every
 expectation is written in plan indices.
 
+## ENABLE in a plan
+
+`plan_disable` and `plan_enable` place `CTRL.ENABLE` writes at plan indices,
+and the test writes them in that exact cycle. A clear planned at `d` lands in
+period `d + 1`, so a trigger up to `d - 1` is counted and one from `d + 2` on
+is ignored. After a set at `e` the ingest locks again around `e + 10`, so a
+trigger up to `e + 8` is ignored. `plan_trigger` returns no line for an ignored
+trigger, and the plan fails where a trigger or a retirement would fall in the
+uncertain periods between. Because the specification does not say whether the
+frame and the watchdog count survive a clear, the plan needs a commit after
+each set before it counts a trigger or a retirement again.
+
+After each clear the test reads `STATUS` until `LOCKED` drops and checks that
+the ingest stayed locked until the last end-of-line beat of the lines triggered
+or retired before the clear had left the block, and that `BUSY` stayed high
+while a line computed. The unlock must come within 64 periods of the later of
+the clear and that last beat (a clear with a table fetch running allows the
+fetch time as well). Then `STATUS`, `CURRENT`, `CNT_LINES`, `LAST_STATUS`,
+`LAST_INFO` and the interrupt bits of the beats since the clear must match, no
+stream beat, interrupt or line number may follow while `ENABLE` stays clear,
+and after the next set `LOCKED` must read 0 once and then 1 within 24 periods.
+
 ## Running
 
 The integration script builds both sizes and runs the list:
@@ -134,6 +156,10 @@ where the test does not need the full array.
 | `empty_rejected` | a line whose table was rejected before its trigger, and one whose table fails its CRC three periods after its trigger, are both emptied and carry only `ABORTED` and `EMPTY` |
 | `random_errors` | 60 lines with random cuts, empty lines and lines left too little fetch time, and 40 percent of the tables damaged by a flipped bit, an error response (some past the last word) or a bad unit, with random backpressure |
 | `reset_all_ports` | a reset during a line, with its beats held by the sink and table bursts outstanding, then an APB write completing, `rready` high and a ready sink in the first cycle after it, with the trigger and ADC words of that cycle ignored |
+| `enable_midline` | `ENABLE` cleared while line 1 computes, with its last beats and end-of-line beat held in the output FIFO by a stall of 400 periods: line 1 runs whole, three triggers after the clear and one during the new lock are ignored, the ingest stays locked until the held beats have left, and the two lines after `ENABLE` and a commit are clean (run at both sizes) |
+| `enable_at_trigger` | a trigger that cuts line 0 one period before the clear is counted and one 3 periods after it is ignored, so line 1 runs whole on a table requested after the clear, then a clear between lines unlocks with nothing in flight, and the lines after each new lock and commit are clean |
+| `enable_fetch` | a clear while line 1's 1,204-word table is still arriving (the line stays clean), and a clear while the table of an untriggered line is fetched after a commit, after which a commit gives table 0 of that frame to the next line |
+| `enable_watchdog` | `WATCHDOG` at 50 with no triggers: a clear while line 0 computes with 11 retirements behind it, and a clear while only retirements run. No line is retired after either clear, the ingest unlocks, and with the watchdog off and a commit the next lines are clean |
 
 ## Fault campaign
 
