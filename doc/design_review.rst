@@ -228,8 +228,8 @@ Later findings
        ingest never unlocked.
      - major
      - The watchdog stops with ``ENABLE``, like the trigger.
-     - no test yet, found by reading the RTL
-     - fixed, not run
+     - ``enable_watchdog``
+     - passes
    * - A table rejected on its header long before its line's trigger. Line
        control kept one descriptor for the untriggered line, and the rejected
        table held it until the trigger, so the next table (1,834 words) was

@@ -97,8 +97,12 @@ class nbf_tests_enable extends nbf_tests_fetch;
     // The ingest stays locked until every line has ended and every beat has left
     stalls = env.sink.stalls;
     unlocked_at[k] = -1;
+    status = '0;
     forever begin
+      bit [31:0] previous = status;
       env.apb.read(RegStatus, status);
+      if (status[4:0] != previous[4:0])
+        nbf_log::info($sformatf("STATUS 0x%02h at index %0d", status[4:0], env.adc.index()));
       if (!status[0]) break;
       if (env.adc.index() < busy_until && !status[2] && !idle_reported) begin
         idle_reported = 1'b1;

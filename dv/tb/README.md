@@ -49,10 +49,10 @@ uncertain periods between. Because the specification does not say whether the
 frame and the watchdog count survive a clear, the plan needs a commit after
 each set before it counts a trigger or a retirement again.
 
-After each clear the test reads `STATUS` until `LOCKED` drops and checks that
-the ingest stayed locked until the last end-of-line beat of the lines triggered
-or retired before the clear had left the block, and that `BUSY` stayed high
-while a line computed. The unlock must come within 64 periods of the later of
+After each clear the test reads `STATUS` until `LOCKED` drops, logs each
+change of it, and checks that the ingest stayed locked until the last
+end-of-line beat of the lines triggered or retired before the clear had left
+the block, and that `BUSY` stayed high while a line computed. The unlock must come within 64 periods of the later of
 the clear and that last beat (a clear with a table fetch running allows the
 fetch time as well). Then `STATUS`, `CURRENT`, `CNT_LINES`, `LAST_STATUS`,
 `LAST_INFO` and the interrupt bits of the beats since the clear must match, no
