@@ -113,8 +113,19 @@ module nbf_line_ctrl
     table_addr_t addr;
   } pending_t;
 
+  // Next table to fetch, picked in the cycle before its start
+  typedef struct packed {
+    logic valid;
+    logic untriggered;
+    logic [PendCountW-1:0] slot;
+    logic [LineW-1:0] tag;
+    line_cfg_t cfg;
+    table_addr_t addr;
+  } pick_t;
+
   // Frame, triggers and watchdog
   logic frame_active;
+  logic frame_active_next;
   line_cfg_t frame_cfg;
   line_cfg_t frame_cfg_next;
   table_addr_t table_addr;
@@ -122,6 +133,11 @@ module nbf_line_ctrl
   logic table_step;
   logic table_take;
   logic retire_room;
+
+  // Write index of the tick
+  // The ingest holds the index through both phases of a sample period, so the tick works from
+  // the copy registered in phase 0. This keeps the input budget of period_i out of the queue.
+  logic [WidxW-1:0] period_q;
 
   // Line queue
   entry_t queue_q[LineQueueDepth];
@@ -141,6 +157,9 @@ module nbf_line_ctrl
   logic [PendCountW-1:0] pend_count;
   logic pend_full;
   logic pend_good;
+  pick_t pick_now;
+  pick_t pick_q, pick_d;
+  logic pick_stale;
   logic fetch_running_q, fetch_running_d;
   logic [LineW-1:0] fetch_tag_q, fetch_tag_d;
   logic [1:0] fetch_age_q, fetch_age_d;
@@ -333,7 +352,7 @@ module nbf_line_ctrl
       end
 
       // Swap of the oldest unswapped line in the next period
-      swap_due = (swap_ptr_q != tail_q) && swap_pending && ((period_i - swap_w0) >= SwapLead);
+      swap_due = (swap_ptr_q != tail_q) && swap_pending && ((period_q - swap_w0) >= SwapLead);
       if (swap_due) begin
         swap_good                      = good_valid_d && (good_tag_d == swap_line);
         queue_d[swap_idx].swap_pending = 1'b0;
@@ -357,7 +376,7 @@ module nbf_line_ctrl
       // Trigger
       if (trig_event) begin
         // Cut the newest triggered line
-        since_trigger = period_i - cut_w0;
+        since_trigger = period_q - cut_w0;
         cut_limit     = (LenW + 2)'(cut_length) + (LenW + 2)'(Gap);
         if (last_trig_valid_q && !cut_done && ((LenW + 2)'(since_trigger) < cut_limit)) begin
           if (since_trigger <= WidxW'(Gap)) begin
@@ -408,7 +427,7 @@ module nbf_line_ctrl
         // New line from the oldest pending descriptor, or from the frame
         pend_head              = pend_d[0];
         new_entry.line_no      = next_line;
-        new_entry.w0           = period_i;
+        new_entry.w0           = period_q;
         new_entry.swap_pending = 1'b1;
         if (pend_head.valid) begin
           new_entry.cfg                       = pend_head.cfg;
@@ -478,28 +497,20 @@ module nbf_line_ctrl
       end
     end
 
-    // Fetch start, never in a cycle that changed the queue or the frame
-    if (!fetch_running_q && !good_valid_q && !commit_i && !stop_i &&
+    // Fetch start, never in a cycle that changes the queue or the frame
+    if (pick_q.valid && !fetch_running_q && !good_valid_q && !commit_i && !stop_i &&
         !(phase_i && (swap_due || trig_event || retire_event || lt_o.activate))) begin
-      if (fetch_ptr_q != tail_q) begin
-        if (queue_q[fetch_idx].table_open) begin
-          tf_start_d = 1'b1;
-          tf_addr_d  = {queue_q[fetch_idx].addr, AddrLsb'(0)};
-          tf_cfg_d   = queue_q[fetch_idx].cfg;
-          tf_tag_d   = queue_q[fetch_idx].line_no;
-        end
-      end else if (frame_active && !pend_full && !table_step) begin
-        // Rejected untriggered lines keep their descriptors, so this line's number is past them
-        tf_start_d = 1'b1;
-        tf_addr_d  = {table_addr, AddrLsb'(0)};
-        tf_cfg_d   = frame_cfg;
-        tf_tag_d   = next_line + LineW'(pend_count);
+      tf_start_d = 1'b1;
+      tf_addr_d  = {pick_q.addr, AddrLsb'(0)};
+      tf_cfg_d   = pick_q.cfg;
+      tf_tag_d   = pick_q.tag;
+      if (pick_q.untriggered) begin
         for (int i = 0; i < PendDepth; i++) begin
-          if (PendCountW'(i) == pend_count) begin
+          if (PendCountW'(i) == pick_q.slot) begin
             pend_d[i]       = '0;
             pend_d[i].valid = 1'b1;
-            pend_d[i].cfg   = frame_cfg;
-            pend_d[i].addr  = table_addr;
+            pend_d[i].cfg   = pick_q.cfg;
+            pend_d[i].addr  = pick_q.addr;
           end
         end
         table_take = 1'b1;
@@ -525,8 +536,49 @@ module nbf_line_ctrl
     end
   end
 
+  // Fetch pick
+  // The next table is picked from the registered state one cycle before its start, which keeps
+  // the queue lookup out of the start decision. A commit or stop is folded into the pick, so the
+  // start after it reads the new frame one cycle later as before. Any other change to the queue
+  // or to the untriggered lines leaves the pick invalid for one cycle, and the start waits.
+  always_comb begin
+    pick_now = '0;
+    if (fetch_ptr_q != tail_q) begin
+      pick_now.valid = queue_q[fetch_idx].table_open;
+      pick_now.tag   = queue_q[fetch_idx].line_no;
+      pick_now.cfg   = queue_q[fetch_idx].cfg;
+      pick_now.addr  = queue_q[fetch_idx].addr;
+    end else begin
+      // Rejected untriggered lines keep their descriptors, so this line's number is past them
+      pick_now.valid       = frame_active && !pend_full && !table_step;
+      pick_now.untriggered = 1'b1;
+      pick_now.slot        = pend_count;
+      pick_now.tag         = next_line + LineW'(pend_count);
+      pick_now.cfg         = frame_cfg;
+      pick_now.addr        = table_addr;
+    end
+  end
+
+  assign pick_stale = tf_start_d || (phase_i && (swap_due || trig_event || retire_event)) ||
+                      (result_match && (fetch_ptr_q != tail_q));
+
+  always_comb begin
+    pick_d = pick_now;
+    if (pick_now.untriggered && (commit_i || stop_i)) begin
+      pick_d.valid = frame_active_next;
+      pick_d.slot  = '0;
+      pick_d.tag   = next_line;
+      pick_d.cfg   = frame_cfg_next;
+      pick_d.addr  = table_addr_next;
+    end
+    if (pick_stale) begin
+      pick_d.valid = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      period_q          <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
       tail_q            <= '0;
@@ -535,6 +587,7 @@ module nbf_line_ctrl
       last_trig_valid_q <= 1'b0;
       last_trig_ptr_q   <= '0;
       pend_q            <= '{default: '0};
+      pick_q            <= '0;
       fetch_running_q   <= 1'b0;
       fetch_tag_q       <= '0;
       fetch_age_q       <= '0;
@@ -546,6 +599,7 @@ module nbf_line_ctrl
       tf_tag_q          <= '0;
       tf_cancel_q       <= 1'b0;
     end else begin
+      period_q          <= period_i;
       queue_q           <= queue_d;
       head_q            <= head_d;
       tail_q            <= tail_d;
@@ -554,6 +608,7 @@ module nbf_line_ctrl
       last_trig_valid_q <= last_trig_valid_d;
       last_trig_ptr_q   <= last_trig_ptr_d;
       pend_q            <= pend_d;
+      pick_q            <= pick_d;
       fetch_running_q   <= fetch_running_d;
       fetch_tag_q       <= fetch_tag_d;
       fetch_age_q       <= fetch_age_d;
@@ -568,28 +623,29 @@ module nbf_line_ctrl
   end
 
   nbf_line_trigger u_trigger (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .enable_i         (enable_i),
-      .commit_i         (commit_i),
-      .stop_i           (stop_i),
-      .frame_i          (frame_i),
-      .watchdog_i       (watchdog_i),
-      .locked_i         (locked_i),
-      .phase_i          (phase_i),
-      .period_i         (period_i),
-      .trig_i           (trig_i),
-      .retire_room_i    (retire_room),
-      .table_take_i     (table_take),
-      .frame_active_o   (frame_active),
-      .frame_cfg_o      (frame_cfg),
-      .frame_cfg_next_o (frame_cfg_next),
-      .table_addr_o     (table_addr),
-      .table_addr_next_o(table_addr_next),
-      .table_step_o     (table_step),
-      .trig_event_o     (trig_event),
-      .retire_event_o   (retire_event),
-      .next_line_o      (next_line)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (enable_i),
+      .commit_i           (commit_i),
+      .stop_i             (stop_i),
+      .frame_i            (frame_i),
+      .watchdog_i         (watchdog_i),
+      .locked_i           (locked_i),
+      .phase_i            (phase_i),
+      .period_i           (period_i),
+      .trig_i             (trig_i),
+      .retire_room_i      (retire_room),
+      .table_take_i       (table_take),
+      .frame_active_o     (frame_active),
+      .frame_active_next_o(frame_active_next),
+      .frame_cfg_o        (frame_cfg),
+      .frame_cfg_next_o   (frame_cfg_next),
+      .table_addr_o       (table_addr),
+      .table_addr_next_o  (table_addr_next),
+      .table_step_o       (table_step),
+      .trig_event_o       (trig_event),
+      .retire_event_o     (retire_event),
+      .next_line_o        (next_line)
   );
 
   assign head_ready = (head_q != tail_q) && queue_q[head_idx].done;
@@ -688,6 +744,7 @@ module nbf_line_ctrl
   `NBF_ASSERT(SwapOnTime, !(phase_i && swap_due) || ((period_i - swap_w0) == SwapLead))
 `endif
 
+  `NBF_ASSERT(PeriodHeldAtTick, !(phase_i && locked_i) || (period_q == period_i))
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
   `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
@@ -708,6 +765,7 @@ module nbf_line_ctrl
                   !pend_q[i+1].valid || (pend_q[i].decided && (pend_q[i].err_crc || pend_q[i].err_axi || pend_q[i].err_format)))
     end
   end
+  `NBF_ASSERT(PickCurrent, !pick_q.valid || (pick_q == pick_now))
   `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
   `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
 

@@ -24,6 +24,7 @@ module nbf_line_trigger
     input  logic                     retire_room_i,
     input  logic                     table_take_i,
     output logic                     frame_active_o,
+    output logic                     frame_active_next_o,
     output line_cfg_t                frame_cfg_o,
     output line_cfg_t                frame_cfg_next_o,
     output logic      [AxiAddrW-1:3] table_addr_o,
@@ -204,15 +205,16 @@ module nbf_line_trigger
     end
   end
 
-  assign frame_active_o    = frame_active_q;
-  assign frame_cfg_o       = frame_q.cfg;
-  assign frame_cfg_next_o  = frame_d.cfg;
-  assign table_addr_o      = table_q.addr;
-  assign table_addr_next_o = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
-  assign table_step_o      = table_step_q;
-  assign trig_event_o      = trig_event;
-  assign retire_event_o    = retire_event;
-  assign next_line_o       = next_line_q;
+  assign frame_active_o      = frame_active_q;
+  assign frame_active_next_o = frame_active_d;
+  assign frame_cfg_o         = frame_q.cfg;
+  assign frame_cfg_next_o    = frame_d.cfg;
+  assign table_addr_o        = table_q.addr;
+  assign table_addr_next_o   = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
+  assign table_step_o        = table_step_q;
+  assign trig_event_o        = trig_event;
+  assign retire_event_o      = retire_event;
+  assign next_line_o         = next_line_q;
 
   `NBF_ASSERT(
       FrameLengthLegal,
