@@ -64,6 +64,8 @@ module nbf_line_trigger
   logic trig_seen_q, trig_seen_d;
   logic past_first_q;
   logic [WatchdogW-1:0] watchdog_q, watchdog_d;
+  logic [WatchdogW-1:0] watchdog_last_q;
+  logic watchdog_on_q;
   logic [QuietW-1:0] quiet_q, quiet_d;
   logic [LineW-1:0] next_line_q;
 
@@ -152,7 +154,7 @@ module nbf_line_trigger
         // A retirement waits until GAP periods have passed since the last trigger. A trigger after
         // it then always leaves that line non-empty, so no empty line follows a retired one.
         if (frame_active_q && locked_i && enable_i && !commit_i && !stop_i) begin
-          retire_event = (watchdog_i != '0) && (watchdog_q >= watchdog_i - 1'b1) &&
+          retire_event = watchdog_on_q && (watchdog_q >= watchdog_last_q) &&
                          (quiet_q == QuietMin) && retire_room_i;
           if (retire_event) begin
             watchdog_d = '0;
@@ -161,6 +163,19 @@ module nbf_line_trigger
           end
         end
       end
+    end
+  end
+
+  // Watchdog limit
+  // WATCHDOG is taken from a register one cycle after a write, which keeps its subtraction and
+  // the input budget out of the retirement and everything it moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_last_q <= '0;
+      watchdog_on_q   <= 1'b0;
+    end else begin
+      watchdog_last_q <= watchdog_i - 1'b1;
+      watchdog_on_q   <= watchdog_i != '0;
     end
   end
 
