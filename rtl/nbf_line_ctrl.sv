@@ -139,6 +139,14 @@ module nbf_line_ctrl
   // the copy registered in phase 0. This keeps the input budget of period_i out of the queue.
   logic [WidxW-1:0] period_q;
 
+  // Cut of the newest triggered line at the next tick
+  typedef struct packed {
+    logic early;
+    logic empty;
+    logic [LenW-1:0] length;
+  } cut_t;
+  cut_t cut_q, cut_d;
+
   // Line queue
   entry_t queue_q[LineQueueDepth];
   entry_t queue_d[LineQueueDepth];
@@ -279,8 +287,6 @@ module nbf_line_ctrl
     empty_merge       = 1'b0;
     push_open         = 1'b0;
     early_cancel      = 1'b0;
-    since_trigger     = '0;
-    cut_limit         = '0;
     push_ptr          = tail_q;
     new_entry         = '0;
 
@@ -376,13 +382,11 @@ module nbf_line_ctrl
       // Trigger
       if (trig_event) begin
         // Cut the newest triggered line
-        since_trigger = period_q - cut_w0;
-        cut_limit     = (LenW + 2)'(cut_length) + (LenW + 2)'(Gap);
-        if (last_trig_valid_q && !cut_done && ((LenW + 2)'(since_trigger) < cut_limit)) begin
-          if (since_trigger <= WidxW'(Gap)) begin
+        if (last_trig_valid_q && !cut_done && cut_q.early) begin
+          if (cut_q.empty) begin
             line_empty = 1'b1;
           end else begin
-            queue_d[cut_idx].cfg.length = LenW'(since_trigger - WidxW'(Gap));
+            queue_d[cut_idx].cfg.length = cut_q.length;
             queue_d[cut_idx].cut        = 1'b1;
           end
         end
@@ -536,6 +540,17 @@ module nbf_line_ctrl
     end
   end
 
+  // Cut arithmetic
+  // The newest triggered line and its w0 only change at a tick, and the ingest holds period_i
+  // through the sample period, so the cut is worked out in phase 0 and registered for the tick.
+  always_comb begin
+    since_trigger = period_i - cut_w0;
+    cut_limit     = (LenW + 2)'(cut_length) + (LenW + 2)'(Gap);
+    cut_d.early   = (LenW + 2)'(since_trigger) < cut_limit;
+    cut_d.empty   = since_trigger <= WidxW'(Gap);
+    cut_d.length  = LenW'(since_trigger - WidxW'(Gap));
+  end
+
   // Fetch pick
   // The next table is picked from the registered state one cycle before its start, which keeps
   // the queue lookup out of the start decision. A commit or stop is folded into the pick, so the
@@ -579,6 +594,7 @@ module nbf_line_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q          <= '0;
+      cut_q             <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
       tail_q            <= '0;
@@ -600,6 +616,7 @@ module nbf_line_ctrl
       tf_cancel_q       <= 1'b0;
     end else begin
       period_q          <= period_i;
+      cut_q             <= cut_d;
       queue_q           <= queue_d;
       head_q            <= head_d;
       tail_q            <= tail_d;
@@ -745,6 +762,7 @@ module nbf_line_ctrl
 `endif
 
   `NBF_ASSERT(PeriodHeldAtTick, !(phase_i && locked_i) || (period_q == period_i))
+  `NBF_ASSERT(CutHeldAtTick, !(phase_i && locked_i && last_trig_valid_q) || (cut_q == cut_d))
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
   `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
