@@ -226,6 +226,38 @@ A line of length 0 would never close its window, so its entry would never
 leave and the queue would fill. A commit therefore clamps the frame length to
 1 .. 16384, which also keeps every line within the 14-bit output index.
 
+Fetch schedule
+--------------
+
+Line control starts one table fetch at a time. It fetches for the oldest
+queued line whose table is still open or, when there is none, for the next
+untriggered line of the frame. An untriggered line whose fetch has started
+keeps its descriptor in one of four pending slots until its trigger, its
+retirement or a commit or stop, and the tag of a new untriggered fetch is the
+next line number plus the number of slots in use.
+
+The next table is picked from the registered state one cycle before its start
+and held in ``pick_q``, so the start decision only gates registered values
+into the fetch registers. A fetch starts when the pick is valid, no fetch is
+running, no good table is waiting for its swap, and the cycle has no commit,
+stop, swap, trigger, retirement or activation. A swap, trigger, retirement,
+fetch start or result for a queued line changes what the pick reads, so the
+pick is invalid in the cycle after it and the start waits one more cycle.
+After a rejected table of a queued line, for example, the next fetch starts
+one cycle later than the queue state alone would allow. A commit or stop is
+folded into the pick instead, so a fetch that meets a commit still starts one
+cycle later for table 0 of the new frame. ``PickCurrent`` checks that a valid
+pick equals the pick made from the current state.
+
+The tick also works from values registered in phase 0. ``period_q`` is the
+write index, which the ingest holds through the sample period. ``cut_q`` holds
+the cut of the newest triggered line by a trigger at the next tick: whether
+the trigger falls within that line and its gap, whether the line becomes
+empty, and its new length. The newest line and its ``w0`` only change at a
+tick, so both are exact at the tick (``PeriodHeldAtTick``, ``CutHeldAtTick``).
+``nbf_line_trigger`` registers ``WATCHDOG - 1`` and whether ``WATCHDOG`` is 0
+in the same way, so a write to ``WATCHDOG`` takes effect one cycle later.
+
 Formal proofs
 -------------
 

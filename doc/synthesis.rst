@@ -276,11 +276,12 @@ size. The paths with the least margin are the ones to watch after placement:
   from ``paddr_i`` through the decode and read mux in these two runs, so the
   path used both port budgets. It failed in the unit layout, and the read mux
   and decode are now registered in the setup phase (see Layout results).
-- ``nbf_line_ctrl`` fetch schedule. The descriptor of the next table to fetch
-  is picked from the untriggered lines behind ``tail_q`` and written into the
-  fetch registers in the same cycle, 30 to 33 levels, above the team's budget
-  of about 25. The pick can be registered one period ahead, because the fetch
-  start waits for the swap or a retirement anyway.
+- ``nbf_line_ctrl`` fetch schedule. In these runs the descriptor of the next
+  table to fetch was picked from the untriggered lines behind ``tail_q`` and
+  written into the fetch registers in the same cycle, 30 to 33 levels, above
+  the team's budget of about 25. The pick is now registered one cycle ahead of
+  the start (see Fetch schedule in the design description), and these paths
+  have not been through a full synthesis run since.
 - In the reduced build, the next groups are ``u_table_fetch.u_reader``
   (``m_axi_arready_i`` to ``discard_beats_q``, 25 levels, +2.25 ns) and the
   CRC of a whole 64-bit word in one cycle in ``u_table_fetch.u_parser``
