@@ -164,6 +164,12 @@ module nbf_line_trigger
         end
       end
     end
+
+    // Watchdog restarts at every new lock
+    if (!locked_i) begin
+      watchdog_d = '0;
+      quiet_d    = QuietMin;
+    end
   end
 
   // Watchdog limit
