@@ -21,6 +21,10 @@ class nbf_axis_sink;
   int stall_last = -2;
   bit verbose;
   bit ready_q;
+  // Plan index windows with their own ready percentage, 0 for a stall
+  int window_first[$];
+  int window_last[$];
+  int window_percent[$];
 
   function new(virtual nbf_axis_if vif, nbf_rng rng, nbf_scoreboard sb);
     this.vif = vif;
@@ -38,6 +42,12 @@ class nbf_axis_sink;
     end else begin
       $fwrite(fd, "E %0d %0d %04h\n", data[15:0], data[30:16], data[47:32]);
     end
+  endfunction
+
+  function int window_at(int index);
+    foreach (window_first[k])
+    if (index >= window_first[k] && index <= window_last[k]) return window_percent[k];
+    return -1;
   endfunction
 
   task run();
@@ -64,6 +74,8 @@ class nbf_axis_sink;
 
       if (adc != null && adc.started && adc.index() >= stall_first && adc.index() <= stall_last)
         ready_q = 1'b0;
+      else if (adc != null && adc.started && window_at(adc.index()) >= 0)
+        ready_q = rng.chance(window_at(adc.index()));
       else
         case (mode)
           ReadyAlways: ready_q = 1'b1;

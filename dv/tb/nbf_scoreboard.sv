@@ -7,6 +7,7 @@ class nbf_scoreboard;
   int compared;
   longint base;
   bit deadline_reported;
+  int merged_runs;
 
   function void load(nbf_line expected[$]);
     lines = expected;
@@ -104,7 +105,7 @@ class nbf_scoreboard;
                        ln.beats_seen
                        ));
       end
-      if (diff != 0) begin
+      if (diff != 0 && !ln.merge_ok) begin
         ln.mismatches++;
         nbf_log::error($sformatf(
                        "line %0d: flags 0x%04h, expected 0x%04h (don't care 0x%04h)",
@@ -121,6 +122,60 @@ class nbf_scoreboard;
             "line %0d: %0d data beats, expected %0d", ln.line_no, ln.beats_seen, ln.len_eff));
       end
       head++;
+    end
+  endfunction
+
+  // A merged record gives each of its lines the OR of their flags and 0 beats delivered, so
+  // lines that may merge are checked in runs of equal end-of-line words. Every line of a run
+  // must carry its own flags, and no flag may appear that no line of the run can have.
+  function void check_merged();
+    int j = 0;
+    while (j < lines.size()) begin
+      int last = j;
+      bit [15:0] allowed = '0;
+      if (!lines[j].merge_ok || !lines[j].eol_seen) begin
+        j++;
+        continue;
+      end
+      while (last + 1 < lines.size() && lines[j].beats_seen == 0 && lines[last+1].merge_ok
+             && lines[last+1].eol_seen && lines[last+1].beats_seen == 0
+             && lines[last+1].seen_flags == lines[j].seen_flags)
+        last++;
+      for (int k = j; k <= last; k++) allowed |= lines[k].exp_flags | lines[k].dont_care;
+      if (last > j) begin
+        merged_runs++;
+        nbf_log::info($sformatf(
+                      "scoreboard: lines %0d to %0d share flags 0x%04h and report no beats",
+                      lines[j].line_no,
+                      lines[last].line_no,
+                      lines[j].seen_flags
+                      ));
+      end
+      for (int k = j; k <= last; k++) begin
+        nbf_line ln = lines[k];
+        bit [15:0] missing = ln.exp_flags & ~ln.dont_care & ~ln.seen_flags;
+        bit [15:0] extra = last == j ? ln.seen_flags & ~ln.exp_flags & ~ln.dont_care :
+            ln.seen_flags & ~allowed;
+        if (missing != 0 || extra != 0) begin
+          ln.mismatches++;
+          nbf_log::error($sformatf(
+                         "line %0d: flags 0x%04h, expected 0x%04h (don't care 0x%04h, run of lines %0d to %0d allows 0x%04h)",
+                         ln.line_no,
+                         ln.seen_flags,
+                         ln.exp_flags,
+                         ln.dont_care,
+                         lines[j].line_no,
+                         lines[last].line_no,
+                         allowed
+                         ));
+        end
+        if (ln.valid && last == j && ln.seen_flags[FlagTruncated] && ln.beats_seen >= ln.len_eff) begin
+          ln.mismatches++;
+          nbf_log::error($sformatf(
+                         "line %0d: TRUNCATED with all %0d beats delivered", ln.line_no, ln.len_eff));
+        end
+      end
+      j = last + 1;
     end
   endfunction
 

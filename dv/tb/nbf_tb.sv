@@ -126,7 +126,7 @@ module nbf_tb;
     string test;
     int seed;
     nbf_env env;
-    nbf_tests_fetch tests;
+    nbf_tests_soak tests;
     if (!$value$plusargs("TEST=%s", test)) test = "clean_b4";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     nbf_log::test = test;

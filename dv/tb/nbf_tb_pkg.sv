@@ -41,4 +41,5 @@ package nbf_tb_pkg;
   `include "nbf_tests_errors.sv"
   `include "nbf_tests_line.sv"
   `include "nbf_tests_fetch.sv"
+  `include "nbf_tests_soak.sv"
 endpackage

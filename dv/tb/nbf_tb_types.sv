@@ -215,6 +215,8 @@ class nbf_line;
   bit table_not_ready;
   bit [15:0] exp_flags;
   bit [15:0] dont_care;
+  // The end-of-line record may be merged with its neighbours in the line status queue
+  bit merge_ok;
   bit valid;
   bit check_data;
   bit [63:0] exp_data[$];
