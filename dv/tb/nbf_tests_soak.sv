@@ -13,7 +13,9 @@ class nbf_tests_soak extends nbf_tests_fetch;
     EventCommit,
     EventTrigger,
     EventRetire,
-    EventStop
+    EventStop,
+    EventIgnored,
+    EventCoef
   } soak_event_e;
 
   typedef struct {
@@ -39,6 +41,9 @@ class nbf_tests_soak extends nbf_tests_fetch;
   int kind_count[5];
   int register_reads;
   bit soak_running;
+  bit [31:0] popped[$];
+  int bank_of[int][64];
+  int ignored;
 
   function new(nbf_env env);
     super.new(env);
@@ -104,6 +109,19 @@ class nbf_tests_soak extends nbf_tests_fetch;
     endcase
   endfunction
 
+  // Tables of up to 560 words, or up to 2,400 in a large frame, which take several bursts
+  function nbf_table_spec soak_table(nbf_frame f, bit big);
+    int segs = rng.range(0, big ? 300 : 48);
+    int start_max = rng.chance(30) ? 200 : 0;
+    int limit = big ? 2400 : 560;
+    nbf_table_spec t = random_table(f, segs, 200, 7400, 50, start_max);
+    while (t.word_count() > limit) begin
+      segs = segs / 2;
+      t = random_table(f, segs, 200, 7400, 50, start_max);
+    end
+    return t;
+  endfunction
+
   function void add_event(soak_event_e kind, int index, int frame, bit phase = 1'b0,
                           soak_kind_e line_kind = SoakNormal);
     soak_event_t e;
@@ -148,7 +166,10 @@ class nbf_tests_soak extends nbf_tests_fetch;
         3: env.apb.write(RegIrqEnable, 32'(reg_rng.range(0, 127)));
         4: env.apb.read(RegLastStatus, value);
         5: env.apb.read(RegCurrent, value);
-        6: env.apb.read(RegErrLogPop, value);
+        6: begin
+          env.apb.read(RegErrLogPop, value);
+          if (value[31]) popped.push_back(value);
+        end
         7: env.apb.read(RegErrLogStatus, value);
         8: env.apb.read(12'(RegLastSatLo + 12'(4 * reg_rng.range(0, 7))), value);
         default: begin
@@ -182,6 +203,29 @@ class nbf_tests_soak extends nbf_tests_fetch;
     env.apb.check(RegCntBase, 32'(lines_seen));
     env.apb.check(12'(RegCntBase + 4), 32'(damaged));
     for (int f = 0; f < 13; f++) env.apb.check(12'(RegCntBase + 8 + 4 * f), 32'(per_flag[f]));
+    // The last end-of-line beat and the error log entries popped during the run
+    for (int j = env.lines.size() - 1; j >= 0; j--) begin
+      nbf_line ln = env.lines[j];
+      if (!ln.eol_seen) continue;
+      env.apb.check(RegLastStatus, {ln.seen_flags, 16'(ln.line_no)});
+      env.apb.check(RegLastInfo, 32'(ln.beats_seen));
+      break;
+    end
+    begin
+      int last_no = -1;
+      foreach (popped[i]) begin
+        int no = int'(popped[i][15:0]);
+        bit [15:0] flags = {3'd0, popped[i][28:16]};
+        if (no <= last_no || no >= env.lines.size() || !env.lines[no].eol_seen
+            || env.lines[no].seen_flags != flags)
+          nbf_log::error($sformatf(
+                         "soak: error log entry 0x%08h does not follow line %0d or match its end-of-line beat",
+                         popped[i],
+                         last_no
+                         ));
+        last_no = no;
+      end
+    end
     env.apb.write(RegIrqStatus, 32'h7F);
     env.apb.check(RegIrqStatus, 32'h0);
     env.apb.read(RegStatus, value);
@@ -214,8 +258,13 @@ class nbf_tests_soak extends nbf_tests_fetch;
     int exposed = 0;
     int windows;
     int damaged_tables = 0;
+    int damage_percent = 20;
+    int max_windows = 5;
+    int steps = 0;
 
     void'($value$plusargs("LINES=%d", nlines));
+    void'($value$plusargs("DAMAGE=%d", damage_percent));
+    void'($value$plusargs("WINDOWS=%d", max_windows));
     env.model.exact_flags = 16'((1 << FlagAborted) | (1 << FlagChannelSat) | (1 << FlagOutputSat));
 
     // Settings of the run
@@ -230,7 +279,6 @@ class nbf_tests_soak extends nbf_tests_fetch;
       1: wd = rng.range(40, 300);
       default: wd = rng.range(300, 3000);
     endcase
-    env.watchdog = wd;
     if (rng.chance(70)) lagrange_bank(rng.range(0, 40));
     case (rng.range(0, 4))
       0, 1: env.sink.mode = ReadyAlways;
@@ -248,15 +296,16 @@ class nbf_tests_soak extends nbf_tests_fetch;
       int roll = rng.range(0, 99);
       int length = rng.range(200, 1500);
       int ntables = rng.range(2, 6);
+      bit big = rng.chance(25);
       nbf_frame f;
       if (roll < 10) length = rng.range(1, 40);
       else if (roll < 30) length = rng.range(40, 200);
       f = new_frame(rng.range(0, max_beams_log2), rng.range(0, 1) == 1, 0, width, length);
       f.first = rng.range(0, NCH - width);
-      for (int j = 0; j < ntables; j++) f.tables.push_back(campaign_table(f));
+      for (int j = 0; j < ntables; j++) f.tables.push_back(soak_table(f, big));
       env.place_frame(f);
       for (int j = 0; j < ntables; j++) begin
-        if (rng.chance(20)) begin
+        if (rng.chance(damage_percent)) begin
           damage_table(f, j);
           damaged_tables++;
         end
@@ -265,6 +314,18 @@ class nbf_tests_soak extends nbf_tests_fetch;
       frames.push_back(f);
       lines_in.push_back(k == nframes - 1 ? nlines - (nframes - 1) * (nlines / nframes) :
                          nlines / nframes);
+    end
+
+    // Every line must find a trigger in time between two retirements, so the watchdog is
+    // kept longer than the slowest fetch of the run past the lag
+    begin
+      int max_words = 0;
+      int shortest;
+      foreach (frames[k]) foreach (frames[k].tables[j])
+        if (frames[k].tables[j].word_count() > max_words) max_words = frames[k].tables[j].word_count();
+      shortest = soak_fetch_bound(max_words) - (Lag - Gap) + 3 + 2 * RetireMargin + CommitSlack + 8;
+      if (wd > 0 && wd < shortest) wd = shortest;
+      env.watchdog = wd;
     end
 
     // Schedule. bound is the latest start of the next line's fetch, prev_bound the same for
@@ -280,8 +341,15 @@ class nbf_tests_soak extends nbf_tests_fetch;
       nbf_frame f = frames[k];
       if (k > 0) begin
         int commit_at = w + Lag - Gap + 8;
+        // A new coefficient bank is written to the shadow soon after the last trigger and
+        // committed with the frame, so the first line of the frame swaps it in
+        if (rng.chance(30)) add_event(EventCoef, w + 20, k);
         // Retirements due before the commit go first, and none may fall beside it
         while (wd > 0 && wd_lo + wd <= commit_at + CommitSlack + RetireMargin) begin
+          if (++steps > 100_000) begin
+            nbf_log::error("soak: commit placement does not converge");
+            return;
+          end
           if (wd_hi + wd + RetireMargin < commit_at) begin
             add_event(EventRetire, wd_lo + wd, k - 1);
             tix = (tix + 1) % frames[k-1].tables.size();
@@ -289,6 +357,18 @@ class nbf_tests_soak extends nbf_tests_fetch;
             wd_hi += wd;
           end else begin
             commit_at = wd_hi + wd + RetireMargin + 1;
+          end
+        end
+        // Sometimes the frame is stopped first, and triggers while no frame is active are
+        // ignored. The watchdog does not count then and restarts at the commit.
+        if (rng.chance(30)) begin
+          int stop_at = commit_at;
+          int quiet = stop_at + CommitSlack + RetireMargin;
+          add_event(EventStop, stop_at, k - 1);
+          commit_at = quiet + rng.range(40, 400);
+          for (int n = rng.range(1, 3); n > 0; n--) begin
+            quiet += rng.range(2, max2(2, (commit_at - RetireMargin - quiet) / n));
+            if (quiet < commit_at - RetireMargin) add_event(EventIgnored, quiet, k - 1, rng.range(0, 1));
           end
         end
         add_event(EventCommit, commit_at, k);
@@ -328,6 +408,10 @@ class nbf_tests_soak extends nbf_tests_fetch;
         // Place the trigger, letting retirements that come first take their table indices
         forever begin
           int in_time;
+          if (++steps > 100_000) begin
+            nbf_log::error("soak: trigger placement does not converge");
+            return;
+          end
           words = f.tables[tix].word_count();
           good = table_ok[table_addr(f, tix)];
           in_time = soak_ready_from(bound, words);
@@ -405,7 +489,7 @@ class nbf_tests_soak extends nbf_tests_fetch;
       latency_value.push_back(rng.range(lat_min, lat_max));
     end
     latency_at.sort();
-    windows = rng.range(1, 5);
+    windows = rng.range(1, max_windows);
     for (int k = 0; k < windows; k++) begin
       int a = rng.range(200, last_end);
       bit stall = rng.chance(50);
@@ -446,13 +530,37 @@ class nbf_tests_soak extends nbf_tests_fetch;
             env.plan_write(e.index, RegChEnableHi, enable[63:32]);
             env.plan_write(e.index, RegOutShift, 32'(env.out_shift));
           end
-          env.plan_frame_commit(e.index, frames[e.frame]);
+          if (bank_of.exists(e.frame)) begin
+            nbf_frame f = frames[e.frame];
+            env.coef = bank_of[e.frame];
+            env.plan_write(e.index, RegFrameBase, f.base);
+            env.plan_write(e.index, RegFrameStride, f.stride);
+            env.plan_write(e.index, RegFrameLines, 32'(f.lines));
+            env.plan_write(e.index, RegFrameMode, env.mode_word(f));
+            env.plan_write(e.index, RegFrameLength, 32'(f.length));
+            env.plan_write(e.index, RegCtrl, 32'hB);
+            env.plan_commit(f);
+          end else begin
+            env.plan_frame_commit(e.index, frames[e.frame]);
+          end
         end
         EventTrigger: begin
           nbf_line ln = env.plan_trigger(e.index, e.phase);
           if (e.line_kind == SoakUnready) ln.table_not_ready = 1'b1;
         end
         EventRetire: void'(env.plan_retire(e.index));
+        EventCoef: begin
+          int kept[64] = env.coef;
+          lagrange_bank(rng.range(0, 200));
+          bank_of[e.frame] = env.coef;
+          env.coef = kept;
+          for (int t = 0; t < 64; t++)
+          env.plan_write(e.index, 12'(RegCoefBase + 4 * t), {18'd0, 14'(bank_of[e.frame][t])});
+        end
+        EventIgnored: begin
+          env.stim.add_trigger(e.index, e.phase);
+          ignored++;
+        end
         default: env.plan_write(e.index, RegCtrl, 32'h5);
       endcase
     end
@@ -472,8 +580,9 @@ class nbf_tests_soak extends nbf_tests_fetch;
     exposed = soak_exposure();
     if ($test$plusargs("PLANT")) plant_mismatch();
     nbf_log::info($sformatf(
-                  "soak: %0d frames, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure",
+                  "soak: %0d frames, %0d ignored triggers, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure",
                   nframes,
+                  ignored,
                   env.lines.size(),
                   kind_count[0],
                   kind_count[1],
@@ -615,9 +724,10 @@ class nbf_tests_soak extends nbf_tests_fetch;
       for (int f = 0; f < 13; f++) if (ln.seen_flags[f]) per_flag[f]++;
     end
     $display(
-        "SOAK test=%s seed=%0d lines=%0d damaged=%0d clean=%0d exact=%0d beats=%0d truncated=%0d merged_runs=%0d register_accesses=%0d hangs=%0d late=%0d",
+        "SOAK test=%s seed=%0d lines=%0d damaged=%0d clean=%0d exact=%0d beats=%0d truncated=%0d merged_runs=%0d register_accesses=%0d log_pops=%0d hangs=%0d late=%0d",
         nbf_log::test, nbf_log::seed, env.lines.size(), damaged, clean, exact, env.sb.compared,
-        truncated, env.sb.merged_runs, register_reads, env.hangs, int'(env.sb.deadline_reported));
+        truncated, env.sb.merged_runs, register_reads, popped.size(), env.hangs,
+        int'(env.sb.deadline_reported));
     text = $sformatf("FLAGS test=%s seed=%0d", nbf_log::test, nbf_log::seed);
     foreach (per_flag[f]) text = {text, $sformatf(" %0d", per_flag[f])};
     $display("%s", text);

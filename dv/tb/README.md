@@ -133,6 +133,7 @@ where the test does not need the full array.
 | `rejected_held` | two watchdog retirements while rejected tables wait ahead of a running fetch, which keeps going for the next triggered line, then a commit while two rejected tables and a third fetch are held, after which the first line of the new frame is clean |
 | `empty_rejected` | a line whose table was rejected before its trigger, and one whose table fails its CRC three periods after its trigger, are both emptied and carry only `ABORTED` and `EMPTY` |
 | `random_errors` | 60 lines with random cuts, empty lines and lines left too little fetch time, and 40 percent of the tables damaged by a flipped bit, an error response (some past the last word) or a bad unit, with random backpressure |
+| `soak` | random frames, table faults and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run (see below) |
 | `reset_all_ports` | a reset during a line, with its beats held by the sink and table bursts outstanding, then an APB write completing, `rready` high and a ready sink in the first cycle after it, with the trigger and ADC words of that cycle ignored |
 
 ## Fault campaign
@@ -173,6 +174,60 @@ run with `+PLANT` changes one expected beat and one expected flag and must
 fail with exactly two mismatches, which shows that the scoreboard compares.
 `+LINES=n` sets the number of lines of a run, and `+CORRUPT_RATE=n` corrupts
 one table word in n instead of one in 1,000.
+
+## Soak
+
+`soak` mixes the control events that the other tests apply one at a time, over
+150 lines (reduced) or 40 lines (full) triggered and as many retired as the
+watchdog gives. Each seed draws three to five frames of two to six tables,
+which wrap. A quarter of the frames have tables of up to 2,400 words, the rest
+up to 560. About one table in five is damaged by a flipped bit, a flipped CRC
+word, a bad unit or initial delay, or an error response (some past the last
+word). The read latency is drawn from a range and changed up to four times,
+and `WATCHDOG` is 0, 40 to 300 or 300 to 3,000 periods. Triggers come in five
+kinds: normal, one that empties the line before, one that cuts it, one too
+early for its own table (`TABLE_NOT_READY`) and one after a long gap in which
+the watchdog retires lines. Commits between frames change the mode, and often
+`CH_ENABLE`, `OUT_SHIFT` and the coefficient bank. Some frames end with a
+`STOP` followed by triggers that must be ignored. The ADC carries saturating
+bursts, dead channels beside saturating ones on the same lines and a few
+misaligned valids. The sink stalls or drops to 10 to 50 percent ready in one to
+five windows on top of its base mode, and a background process reads status,
+interrupt, log and counter registers and writes `IRQ_STATUS` and `IRQ_ENABLE`
+throughout. `ENABLE` is never cleared.
+
+As in the fault campaign, every trigger is placed so that its table is
+certainly in time or certainly late, with the slowest latency of the run in
+the bound. No trigger, stop or commit comes within 6 periods of a retirement,
+and a commit is allowed 24 periods to land, so the order of lines is certain.
+
+The model does not time the stream, so two rules are relaxed for the lines
+that a stream window or a burst of end-of-line beats can reach. Such a valid
+line may be `TRUNCATED`, in which case it must have delivered fewer beats than
+its length and those beats must match the model. Such lines may also be
+merged. A run of merged lines reports 0 beats and one set of flags, which must
+hold every flag of each line of the run and none that no line of the run can
+have. A retired line whose table was rejected before the retirement may carry
+its table flags, because the specification does not say whether it keeps them.
+
+After the run, every counter must equal its count of the end-of-line beats
+seen, `LAST_STATUS` and `LAST_INFO` must describe the last one, every error log
+entry popped during the run must match a damaged line in increasing line
+order, a clear of every interrupt bit must leave `IRQ_STATUS` at 0 and
+`STATUS.BUSY` must be low. During the run `CNT_LINES` must lie between the
+end-of-line beats seen before and after each read. Each run prints a `SOAK`
+line with its counts and a `FLAGS` line with the damaged lines per flag.
+`+LINES=n` sets the number of triggered lines, `+DAMAGE=p` damages p percent
+of the tables instead of 20, `+WINDOWS=n` allows up to n stream windows instead
+of 5, and `+PLANT` plants the two wrong expectations of the fault campaign (the
+run must then fail).
+
+`WATCHDOG` is raised, when needed, above the slowest fetch of the run less the
+lag, so that every line can be triggered in time between two retirements.
+
+A few seeds run in `dv/tests/top_tests.txt`. Before a release, the 50 seeds of
+`dv/tests/soak_seeds.txt` are run with
+`dv/run_top.sh build/top dv/tests/soak_seeds.txt`.
 
 ## Cover points
 
