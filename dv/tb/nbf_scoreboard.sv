@@ -140,7 +140,7 @@ class nbf_scoreboard;
       while (last + 1 < lines.size() && lines[j].beats_seen == 0 && lines[last+1].merge_ok
              && lines[last+1].eol_seen && lines[last+1].beats_seen == 0
              && lines[last+1].seen_flags == lines[j].seen_flags)
-        last++;
+      last++;
       for (int k = j; k <= last; k++) allowed |= lines[k].exp_flags | lines[k].dont_care;
       if (last > j) begin
         merged_runs++;
@@ -172,7 +172,8 @@ class nbf_scoreboard;
         if (ln.valid && last == j && ln.seen_flags[FlagTruncated] && ln.beats_seen >= ln.len_eff) begin
           ln.mismatches++;
           nbf_log::error($sformatf(
-                         "line %0d: TRUNCATED with all %0d beats delivered", ln.line_no, ln.len_eff));
+                         "line %0d: TRUNCATED with all %0d beats delivered", ln.line_no, ln.len_eff
+                         ));
         end
       end
       j = last + 1;

@@ -52,7 +52,7 @@ class nbf_tests_soak extends nbf_tests_fetch;
   virtual task run_extra(string name, output bit found);
     found = 1'b1;
     case (name)
-      "soak": soak();
+      "soak":  soak();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -88,7 +88,9 @@ class nbf_tests_soak extends nbf_tests_fetch;
   function void damage_table(nbf_frame f, int j);
     bit [31:0] base = table_addr(f, j);
     int words = f.tables[j].word_count();
-    case (rng.range(0, 4))
+    case (rng.range(
+        0, 4
+    ))
       0: flip(base, rng.range(0, words - 1), rng.range(0, 63));
       1: env.mem.resp_map[base+32'(8*rng.range(0, words-1))] = rng.chance(50) ? 2'b10 : 2'b11;
       2: env.mem.resp_map[base+32'(8*rng.range(0, words+8))] = rng.chance(50) ? 2'b10 : 2'b11;
@@ -156,7 +158,9 @@ class nbf_tests_soak extends nbf_tests_fetch;
       repeat (reg_rng.range(60, 900)) @(env.ctl.cb);
       if (!soak_running) break;
       register_reads++;
-      case (reg_rng.range(0, 9))
+      case (reg_rng.range(
+          0, 9
+      ))
         0: begin
           env.apb.read(RegStatus, value);
           if (!value[0]) nbf_log::error($sformatf("soak: STATUS 0x%08h without LOCKED", value));
@@ -274,13 +278,17 @@ class nbf_tests_soak extends nbf_tests_fetch;
     env.mem.arready_percent = rng.chance(70) ? 100 : 70;
     env.out_shift = rng.range(3, 5);
     env.stuck_run = rng.range(48, 256);
-    case (rng.range(0, 2))
+    case (rng.range(
+        0, 2
+    ))
       0: wd = 0;
       1: wd = rng.range(40, 300);
       default: wd = rng.range(300, 3000);
     endcase
     if (rng.chance(70)) lagrange_bank(rng.range(0, 40));
-    case (rng.range(0, 4))
+    case (rng.range(
+        0, 4
+    ))
       0, 1: env.sink.mode = ReadyAlways;
       2, 3: begin
         env.sink.mode = ReadyRandom;
@@ -312,8 +320,8 @@ class nbf_tests_soak extends nbf_tests_fetch;
       end
       for (int j = 0; j < ntables; j++) table_ok[table_addr(f, j)] = table_good(f, j);
       frames.push_back(f);
-      lines_in.push_back(k == nframes - 1 ? nlines - (nframes - 1) * (nlines / nframes) :
-                         nlines / nframes);
+      lines_in.push_back(
+          k == nframes - 1 ? nlines - (nframes - 1) * (nlines / nframes) : nlines / nframes);
     end
 
     // Every line must find a trigger in time between two retirements, so the watchdog is
@@ -321,8 +329,10 @@ class nbf_tests_soak extends nbf_tests_fetch;
     begin
       int max_words = 0;
       int shortest;
-      foreach (frames[k]) foreach (frames[k].tables[j])
-        if (frames[k].tables[j].word_count() > max_words) max_words = frames[k].tables[j].word_count();
+      foreach (frames[k])
+      foreach (frames[k].tables[j])
+      if (frames[k].tables[j].word_count() > max_words)
+        max_words = frames[k].tables[j].word_count();
       shortest = soak_fetch_bound(max_words) - (Lag - Gap) + 3 + 2 * RetireMargin + CommitSlack + 8;
       if (wd > 0 && wd < shortest) wd = shortest;
       env.watchdog = wd;
@@ -368,7 +378,8 @@ class nbf_tests_soak extends nbf_tests_fetch;
           commit_at = quiet + rng.range(40, 400);
           for (int n = rng.range(1, 3); n > 0; n--) begin
             quiet += rng.range(2, max2(2, (commit_at - RetireMargin - quiet) / n));
-            if (quiet < commit_at - RetireMargin) add_event(EventIgnored, quiet, k - 1, rng.range(0, 1));
+            if (quiet < commit_at - RetireMargin)
+              add_event(EventIgnored, quiet, k - 1, rng.range(0, 1));
           end
         end
         add_event(EventCommit, commit_at, k);
@@ -433,7 +444,8 @@ class nbf_tests_soak extends nbf_tests_fetch;
             end
             SoakUnready: begin
               int late = w + (words + lat_min - 40) / 2;
-              if (wd > 0 && late > wd_lo + wd - RetireMargin - 1) late = wd_lo + wd - RetireMargin - 1;
+              if (wd > 0 && late > wd_lo + wd - RetireMargin - 1)
+                late = wd_lo + wd - RetireMargin - 1;
               if (prev_in_time && good && late >= w + Gap + 1) at = rng.range(w + Gap + 1, late);
             end
             SoakMissing: at = max2(w + prev_len + Gap + missing_gap, in_time);
@@ -518,8 +530,11 @@ class nbf_tests_soak extends nbf_tests_fetch;
             bit [63:0] enable = '1;
             int roll = rng.range(0, 99);
             if (roll < 10) begin
-              for (int c = frames[e.frame].first; c < frames[e.frame].first + frames[e.frame].width;
-                   c++)
+              for (
+                  int c = frames[e.frame].first;
+                  c < frames[e.frame].first + frames[e.frame].width;
+                  c++
+              )
               enable[c] = 1'b0;
             end else begin
               for (int n = rng.range(1, 8); n > 0; n--) enable[rng.range(0, NCH-1)] = 1'b0;
@@ -642,7 +657,7 @@ class nbf_tests_soak extends nbf_tests_fetch;
 
     // A dead channel and a saturating one in the aperture of the same line
     for (int n = rng.range(1, 3); n > 0; n--) begin
-      nbf_line ln = triggered[rng.range(0, triggered.size() - 1)];
+      nbf_line ln = triggered[rng.range(0, triggered.size()-1)];
       int dead = ln.first + rng.range(0, ln.width - 1);
       int clipped = ln.first + rng.range(0, ln.width - 1);
       int first = ln.w0 + rng.range(-600, 300);
@@ -660,8 +675,8 @@ class nbf_tests_soak extends nbf_tests_fetch;
     // Valids off phase, missing or doubled for a few periods
     for (int n = rng.range(0, 4); n > 0; n--) begin
       int at = rng.range(0, nper - 10);
-      env.stim.set_valid(rng.range(0, NCH - 1), at, at + rng.range(0, 2),
-                         nbf_valid_e'(rng.range(1, 3)));
+      env.stim.set_valid(rng.range(0, NCH - 1), at, at + rng.range(0, 2), nbf_valid_e'(rng.range(
+                         1, 3)));
     end
   endfunction
 
