@@ -161,6 +161,12 @@ module nbf_line_trigger
         end
       end
     end
+
+    // Watchdog restarts at every new lock
+    if (!locked_i) begin
+      watchdog_d = '0;
+      quiet_d    = QuietMin;
+    end
   end
 
   // No trigger in period 0 after the lock, whose line would need a tap before the first sample
