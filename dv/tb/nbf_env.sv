@@ -24,11 +24,17 @@ typedef struct {
   int lines_before;
   int slack;
   int drain_deadline;
+  bit frame_active;
+  // Retirements planned from the new lock of a set, before any trigger
+  int retire_period;
+  int retire_count;
 } nbf_enable_t;
 
 class nbf_env;
-  // Periods after an ENABLE set in which a trigger is surely ignored, and by which the lock is sure
+  // Periods after an ENABLE set in which a trigger is surely ignored, in which the lock lands,
+  // and by which the lock is sure
   localparam int LockPeriods = 8;
+  localparam int RelockAt = 10;
   localparam int RelockSettle = 24;
 
   virtual nbf_ctl_if ctl;
@@ -66,7 +72,12 @@ class nbf_env;
   bit [63:0] ch_enable = '1;
   int coef[64];
   bit enabled;
-  bit frame_committed = 1'b1;
+  bit frame_committed;
+
+  // Watchdog count of the plan: where it last started and whether a trigger started it
+  // (wd_start is -1 after a commit, whose landing cycle the plan does not fix)
+  int wd_start = -1;
+  bit wd_after_trigger;
 
   nbf_rng mem_rng;
   nbf_rng sink_rng;
@@ -201,14 +212,15 @@ class nbf_env;
     frame = f;
     table_index = 0;
     frame_committed = 1'b1;
+    wd_start = -1;
   endfunction
 
   // ENABLE clear and set
   // The CTRL write of a clear planned at index d lands in period d + 1, so a trigger up to d - 1
   // is counted and one from d + 2 on is ignored. Setting ENABLE at e starts a lock that watches
-  // 8 periods from e + 2, so triggers up to e + 8 are ignored as well. The specification does
-  // not say whether the frame and the watchdog count outlast the clear, so the plan needs a
-  // commit after each set before it counts a trigger or a retirement again.
+  // 8 periods from e + 2 and lands at about e + 10, so triggers up to e + 8 are ignored as well.
+  // The frame outlasts the clear, so the table index carries on, and the watchdog count starts
+  // from zero at the new lock.
   function void plan_disable(int index, int slack = 64);
     nbf_enable_t ev;
     if (enables.size() > 0 && !enables[$].enable)
@@ -222,6 +234,9 @@ class nbf_env;
     ev.lines_before = lines.size();
     ev.slack = slack;
     ev.drain_deadline = index;
+    ev.frame_active = frame_committed;
+    ev.retire_period = 0;
+    ev.retire_count = 0;
     enables.push_back(ev);
   endfunction
 
@@ -234,13 +249,18 @@ class nbf_env;
     ev.lines_before = lines.size();
     ev.slack = 0;
     ev.drain_deadline = index;
+    ev.frame_active = frame_committed;
+    ev.retire_period = 0;
+    ev.retire_count = 0;
     enables.push_back(ev);
-    frame_committed = 1'b0;
+    wd_start = index + RelockAt;
+    wd_after_trigger = 1'b0;
   endfunction
 
   // Whether a trigger or retirement at this index counts, with an error where the plan would
-  // rely on the cycle in which a CTRL write lands
-  function bit counted_at(int index, string what);
+  // rely on the cycle in which a CTRL write lands. A retirement predicted from the new lock
+  // (from_lock) may fall while the lock settles, because its count starts at the lock.
+  function bit counted_at(int index, string what, bit from_lock = 1'b0);
     nbf_enable_t ev;
     if (enables.size() == 0) return 1'b1;
     ev = enables[$];
@@ -257,14 +277,10 @@ class nbf_env;
       return 1'b0;
     end
     if (index <= ev.index + LockPeriods) return 1'b0;
-    if (index < ev.index + RelockSettle)
+    if (index < ev.index + RelockSettle && !from_lock)
       nbf_log::error(
           $sformatf(
           "plan: %s at %0d while the lock after ENABLE at %0d settles", what, index, ev.index));
-    else if (!frame_committed)
-      nbf_log::error(
-          $sformatf(
-          "plan: %s at %0d with no commit since ENABLE was set at %0d", what, index, ev.index));
     return 1'b1;
   endfunction
 
@@ -300,13 +316,15 @@ class nbf_env;
     table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
     lines.push_back(ln);
     stim.add_trigger(index, phase);
+    wd_start = index;
+    wd_after_trigger = 1'b1;
     return ln;
   endfunction
 
   // A line the watchdog retires at about this index
-  function nbf_line plan_retire(int index);
+  function nbf_line plan_retire(int index, bit from_lock = 1'b0);
     nbf_line ln = new();
-    if (!counted_at(index, "retirement"))
+    if (!counted_at(index, "retirement", from_lock))
       nbf_log::error($sformatf("plan: retirement at %0d while ENABLE is clear or locking", index));
     ln.line_no = lines.size();
     ln.w0 = index;
@@ -321,7 +339,43 @@ class nbf_env;
     ln.table_addr = frame.base + frame.stride * 32'(table_index);
     table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
     lines.push_back(ln);
+    wd_start = index;
+    wd_after_trigger = 1'b0;
     return ln;
+  endfunction
+
+  // Exact index of the next retirement: WATCHDOG periods after the last counted trigger,
+  // retirement or new lock, and never sooner than GAP after a trigger. A trigger before a clear
+  // holds back nothing after the new lock.
+  function int watchdog_due();
+    int period = watchdog;
+    if (period == 0 || wd_start < 0) begin
+      nbf_log::error("plan: no retirement is due, the watchdog is off or last started by a commit");
+      return 32'h3FFF_FFFF;
+    end
+    if (wd_after_trigger && period < Gap) period = Gap;
+    return wd_start + period;
+  endfunction
+
+  // The retirement the watchdog rule gives next, with no trigger before it. Retirements that
+  // follow a new lock with no trigger between are noted with the set, whose check times them.
+  function nbf_line plan_retire_due();
+    int index = watchdog_due();
+    int lock = enables.size() > 0 && enables[$].enable ? enables[$].index + RelockAt : -1;
+    bit from_lock = lock >= 0 && wd_start == lock;
+    if (stim.trig_index.size() > 0 && stim.trig_index[$] > wd_start && stim.trig_index[$] < index)
+      nbf_log::error(
+          $sformatf(
+          "plan: retirement due at %0d, but a trigger at %0d comes first", index, stim.trig_index[$]
+          ));
+    if (lock >= 0 && !wd_after_trigger && lines.size() == enables[$].lines_before
+                                                        + enables[$].retire_count) begin
+      if (enables[$].retire_count > 0 && enables[$].retire_period != watchdog)
+        nbf_log::error("plan: WATCHDOG changed between the retirements after a new lock");
+      enables[$].retire_period = watchdog;
+      enables[$].retire_count++;
+    end
+    return plan_retire(index, from_lock);
   endfunction
 
   function void plan_write(int index, bit [11:0] addr, bit [31:0] data);
@@ -330,6 +384,8 @@ class nbf_env;
     a.addr  = addr;
     a.data  = data;
     actions.push_back(a);
+    if (addr == RegWatchdog) watchdog = int'(data[23:0]);
+    if (addr == RegCtrl && data[2]) frame_committed = 1'b0;
   endfunction
 
   function void plan_frame_commit(int index, nbf_frame f);
@@ -349,7 +405,8 @@ class nbf_env;
     model.relocks.delete();
     // The lock lands about ten periods after the ENABLE write, and no plan puts a channel event
     // near it
-    foreach (enables[k]) if (enables[k].enable) model.relocks.push_back(enables[k].index + 10);
+    foreach (enables[k])
+    if (enables[k].enable) model.relocks.push_back(enables[k].index + RelockAt);
     model.sequence_lines(lines);
     foreach (lines[j]) begin
       nbf_line ln = lines[j];

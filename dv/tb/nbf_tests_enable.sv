@@ -2,12 +2,20 @@
 class nbf_tests_enable extends nbf_tests_fetch;
 
   // Per planned ENABLE write: the cycle it landed (in ADC driver cycles), read bursts still
-  // outstanding then, and the cycle the ingest unlocked after a clear (-1 if it never did)
+  // outstanding then, and the cycle the ingest unlocked after a clear (-1 if it never did).
+  // After a set, the cycle of the first STATUS read with LOCKED.
   longint landed[$];
   int inflight_at[$];
   longint unlocked_at[int];
+  longint locked_at[int];
   int quiet_from;
   bit enables_done;
+  // BUSY must drop once every line before a clear is out, even while a fetch holds the lock
+  bit check_busy_drain;
+
+  // Offset of a retirement from the new lock, in cycles, that the polls cannot resolve: one
+  // read each for LOCKED and CURRENT, and a period either way for the lock's sample phase
+  localparam int RetireTolerance = 6;
 
   function new(nbf_env env);
     super.new(env);
@@ -20,6 +28,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
       "enable_at_trigger": enable_at_trigger();
       "enable_fetch": enable_fetch();
       "enable_watchdog": enable_watchdog();
+      "enable_resume": enable_resume();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -83,6 +92,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
     bit [6:0] must = '0;
     bit [6:0] may = '0;
     bit idle_reported = 1'b0;
+    bit busy_reported = 1'b0;
 
     for (int j = 0; j < count; j++)
       if (env.lines[j].valid && env.lines[j].window_end - 2 > busy_until)
@@ -104,6 +114,23 @@ class nbf_tests_enable extends nbf_tests_fetch;
       if (status[4:0] != previous[4:0])
         nbf_log::info($sformatf("STATUS 0x%02h at index %0d", status[4:0], env.adc.index()));
       if (!status[0]) break;
+
+      // With every end-of-line beat out, no line is in flight and no record waits, so only a
+      // table fetch may hold the lock. BUSY gets the unlock's 64 periods to drop.
+      if (check_busy_drain && status[2] && !busy_reported && env.sb.eol_beats >= count) begin
+        longint lines_out = landed[k] + offset;
+        if (count > 0 && eol_cycle.size() >= count && eol_cycle[count-1] > lines_out)
+          lines_out = eol_cycle[count-1];
+        if (now() > lines_out + 2 * 64) begin
+          busy_reported = 1'b1;
+          nbf_log::error($sformatf(
+                         "STATUS.BUSY high at index %0d, %0d cycles after the clear and the last of %0d end-of-line beats",
+                         env.adc.index(),
+                         now() - lines_out,
+                         count
+                         ));
+        end
+      end
       if (env.adc.index() < busy_until && !status[2] && !idle_reported) begin
         idle_reported = 1'b1;
         nbf_log::error($sformatf(
@@ -126,6 +153,12 @@ class nbf_tests_enable extends nbf_tests_fetch;
     end
     if (!status[0]) unlocked_at[k] = env.adc.cycle;
     quiet_from = stream_beats();
+    if (!status[0] && env.mem.inflight.size() != 0)
+      nbf_log::error($sformatf(
+                     "ingest unlocked at index %0d with %0d table bursts outstanding",
+                     env.adc.index(),
+                     env.mem.inflight.size()
+                     ));
 
     if (!status[0]) begin
       if (env.sb.eol_beats < count)
@@ -161,8 +194,9 @@ class nbf_tests_enable extends nbf_tests_fetch;
                      count
                      ));
 
-    // Status, records and counters after the drain
-    expect_value(RegStatus, 32'h0, 32'h5, "STATUS.LOCKED and BUSY after the drain");
+    // Status, records and counters after the drain. The frame stays active.
+    expect_value(RegStatus, 32'(ev.frame_active) << 1, 32'hF,
+                 "STATUS.LOCKED, FRAME_ACTIVE, BUSY and FETCH_BUSY after the drain");
     expect_value(RegCurrent, 32'(count), 32'hFFFF, "CURRENT next line after the drain");
     expect_value(RegCntBase, 32'(count), '1, "CNT_LINES after the drain");
     if (count > 0 && eol_word.size() >= count) begin
@@ -195,7 +229,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
     nbf_enable_t ev = env.enables[k];
     bit [31:0] status;
     env.adc.wait_index(ev.index - 12);
-    expect_value(RegStatus, 32'h0, 32'h5, "STATUS before ENABLE is set again");
+    expect_value(RegStatus, 32'(ev.frame_active) << 1, 32'hF, "STATUS before ENABLE is set again");
     expect_value(RegCurrent, 32'(ev.lines_before), 32'hFFFF, "CURRENT while ENABLE is clear");
     expect_value(RegIrqStatus, 32'h0, 32'h7F, "IRQ_STATUS while ENABLE is clear");
     if (env.apb_vif.irq !== 1'b0) nbf_log::error("irq_o high while ENABLE is clear");
@@ -214,6 +248,61 @@ class nbf_tests_enable extends nbf_tests_fetch;
                      "no new lock within %0d periods of setting ENABLE at index %0d",
                      nbf_env::RelockSettle,
                      ev.index
+                     ));
+    else if (status[1] != ev.frame_active)
+      nbf_log::error($sformatf("STATUS.FRAME_ACTIVE %0d after the new lock", status[1]));
+    locked_at[k] = env.adc.cycle;
+    if (status[0] && ev.retire_count > 0) watch_retirements(k);
+  endtask
+
+  // CURRENT steps at each retirement. The first must come WATCHDOG periods after the new lock
+  // and each further one WATCHDOG periods after the one before.
+  task watch_retirements(int k);
+    nbf_enable_t ev = env.enables[k];
+    int line_no = ev.lines_before;
+    longint limit = locked_at[k] + 2 * longint'(ev.retire_count * ev.retire_period + 40);
+    longint from = locked_at[k];
+    longint seen[$];
+    bit [31:0] value;
+    while (seen.size() < ev.retire_count && env.adc.cycle < limit) begin
+      env.apb.read(RegCurrent, value);
+      if (int'(value[15:0]) == line_no) continue;
+      if (int'(value[15:0]) != line_no + 1)
+        nbf_log::error($sformatf(
+                       "CURRENT stepped from %0d to %0d after the new lock", line_no, value[15:0]));
+      seen.push_back(env.adc.cycle);
+      line_no = int'(value[15:0]);
+    end
+    foreach (seen[j]) begin
+      longint offset = seen[j] - from;
+      string  after = j == 0 ? "lock" : "retirement before";
+      nbf_log::info($sformatf(
+                    "retirement %0d after ENABLE at index %0d: %0d cycles after the %s, WATCHDOG %0d",
+                    j,
+                    ev.index,
+                    offset,
+                    after,
+                    ev.retire_period
+                    ));
+      if (offset < 2 * ev.retire_period - RetireTolerance
+          || offset > 2 * ev.retire_period + RetireTolerance)
+        nbf_log::error($sformatf(
+                       "retirement %0d after ENABLE at index %0d came %0d cycles after the %s, expected %0d (within %0d)",
+                       j,
+                       ev.index,
+                       offset,
+                       after,
+                       2 * ev.retire_period,
+                       RetireTolerance
+                       ));
+      from = seen[j];
+    end
+    if (seen.size() < ev.retire_count)
+      nbf_log::error($sformatf(
+                     "%0d of %0d retirements seen in CURRENT by %0d cycles after the lock",
+                     seen.size(),
+                     ev.retire_count,
+                     limit - locked_at[k]
                      ));
   endtask
 
@@ -434,8 +523,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
     expect_ignored(env.plan_trigger(d + 60), "enable_fetch");
     env.plan_enable(e);
 
-    // The specification does not say whether the clear waits for a fetch of an untriggered
-    // line, so the unlock may take until that fetch ends
+    // The clear waits for the fetch of the untriggered line as well
     env.plan_frame_commit(c, f2);
     env.plan_disable(d2, large_periods + 64);
     expect_ignored(env.plan_trigger(d2 + 40), "enable_fetch");
@@ -536,6 +624,195 @@ class nbf_tests_enable extends nbf_tests_fetch;
     if (env.lines.size() != 17 || env.lines[0].len_eff != len || env.lines[0].window_end <= d)
       nbf_log::error("enable_watchdog: planned lines");
     run_enables();
+    env.finish();
+  endtask
+
+  // BUSY with ENABLE set while only a table fetch runs, and after the last line of a test
+  task busy_probes(int fetch_index, int count);
+    bit [31:0] status;
+    longint out;
+    env.adc.wait_index(fetch_index);
+    env.apb.read(RegStatus, status);
+    nbf_log::info($sformatf("STATUS 0x%02h at index %0d", status[4:0], env.adc.index()));
+    if (status[2])
+      nbf_log::error($sformatf(
+                     "STATUS.BUSY high at index %0d with no line in flight (STATUS 0x%02h)",
+                     env.adc.index(),
+                     status[4:0]
+                     ));
+    while (eol_cycle.size() < count) @(env.ctl.cb);
+    out = eol_cycle[count-1];
+    do env.apb.read(RegStatus, status); while (status[2] && now() < out + 2 * 64);
+    nbf_log::info($sformatf(
+                  "STATUS.BUSY low %0d cycles after the last end-of-line beat", now() - out));
+    if (status[2])
+      nbf_log::error("STATUS.BUSY still high 64 periods after the last end-of-line beat");
+  endtask
+
+  // ENABLE set again without a commit, so the frame carries on. Lines 0 and 1, a clear while
+  // line 1 computes, then lines 2 and 3 on tables 2 and 3. WATCHDOG at 100 retires lines 4 to
+  // 6 and the clear comes 75 periods into the next count, so a count kept over the clear would
+  // retire line 7 only 25 periods after the new lock. Then WATCHDOG at 8 is written while
+  // ENABLE is clear after line 10, whose trigger came one period before the clear, and line 11
+  // must be retired 8 periods after the lock rather than held back to the trigger's GAP. At
+  // the last clear the 1,204-word table 13 of the untriggered line 13 is still arriving.
+  task enable_resume();
+    int len = 300;
+    int period = 100;
+    int short_period = 8;
+    int big = 13;
+    int t0;
+    int t1;
+    int d1;
+    int e1;
+    int u0;
+    int u1;
+    int d2;
+    int e2;
+    int v0;
+    int v1;
+    int d3;
+    int e3;
+    int w;
+    int d4;
+    int e4;
+    int x;
+    int k_fetch;
+    bit plant;
+    bit [31:0] last_word;
+    bit [15:0] expected[$];
+    nbf_line ln;
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    plant = $test$plusargs("PLANT");
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 16; k++) f.tables.push_back(random_table(f, k == big ? 260 : 8));
+    env.mem.latency = 64;
+
+    t0 = first_trigger(f.tables[0]);
+    t1 = t0 + len + Gap + 60;
+    d1 = t1 + Lag + 100;
+    e1 = t1 + Lag + len + 200;
+    u0 = e1 + 40;
+    u1 = u0 + len + Gap + 40;
+    d2 = u1 + 3 * period + 75;
+    e2 = u1 + Lag + len + 200;
+    v0 = e2 + 300;
+    v1 = v0 + len + Gap + 40;
+    d3 = v1 + 1;
+    e3 = v1 + Lag + len + 200;
+    w = e3 + 60;
+    d4 = w + Lag + len + 100;
+    e4 = w + 1500;
+    x = e4 + 40;
+    setup(f, x + Lag + len + 700);
+    env.stim.fill_noise(rng, 6000);
+    env.apb.write(RegIrqEnable, 32'h1F);
+
+    // Clear mid-frame, set again with no commit
+    void'(env.plan_trigger(t0));
+    void'(env.plan_trigger(t1, 1'b1));
+    env.plan_disable(d1);
+    expect_ignored(env.plan_trigger(d1 + 3), "enable_resume");
+    env.plan_enable(e1);
+    expect_ignored(env.plan_trigger(e1 + 4), "enable_resume");
+    ln = env.plan_trigger(u0);
+    if (plant && ln != null) begin
+      ln.table_index = 0;
+      ln.table_addr  = table_addr(f, 0);
+    end
+    void'(env.plan_trigger(u1, 1'b1));
+
+    // A count of 75 periods at the clear
+    env.plan_write(u1 + 5, RegWatchdog, 32'(period));
+    for (int k = 0; k < 3; k++) void'(env.plan_retire_due());
+    env.plan_disable(d2);
+    expect_ignored(env.plan_trigger(d2 + 30), "enable_resume");
+    env.plan_enable(e2);
+    for (int k = 0; k < 2; k++) void'(env.plan_retire_due());
+    env.plan_write(e2 + Lag / 2, RegWatchdog, 32'd0);
+    void'(env.plan_trigger(v0));
+    void'(env.plan_trigger(v1, 1'b1));
+
+    // A trigger one period before the clear, then WATCHDOG below GAP
+    env.plan_disable(d3);
+    expect_ignored(env.plan_trigger(d3 + 3), "enable_resume");
+    env.plan_write(e3 - 40, RegWatchdog, 32'(short_period));
+    env.plan_enable(e3);
+    void'(env.plan_retire_due());
+    env.plan_write(e3 + nbf_env::RelockAt + short_period + short_period / 2, RegWatchdog, 32'd0);
+    void'(env.plan_trigger(w));
+
+    // The large table of the untriggered line is fetched from line 12's swap
+    k_fetch = env.enables.size();
+    env.plan_disable(d4, fetch_periods(f.tables[big]) + 64);
+    env.plan_enable(e4);
+    void'(env.plan_trigger(x, 1'b1));
+    env.evaluate();
+
+    expected = '{0, 0, 0, 0};
+    for (int k = 0; k < 5; k++) expected.push_back(16'(1 << FlagMissingTrigger));
+    expected.push_back(0);
+    expected.push_back(0);
+    expected.push_back(16'(1 << FlagMissingTrigger));
+    expected.push_back(0);
+    expected.push_back(0);
+    check_plan("enable_resume", expected);
+    if (env.lines.size() != 14 || env.lines[13].table_index != big
+        || env.lines[1].len_eff != len || env.lines[10].len_eff != len)
+      nbf_log::error("enable_resume: planned lines");
+    if (env.lines[7].w0 != e2 + nbf_env::RelockAt + period
+        || env.lines[11].w0 != e3 + nbf_env::RelockAt + short_period)
+      nbf_log::error("enable_resume: retirements after the new locks");
+    foreach (env.lines[j])
+      if (!env.lines[j].retired && (env.lines[j].exp_flags != 0 || !env.lines[j].check_data))
+        nbf_log::error($sformatf("enable_resume: line %0d is not checked bit-exact", j));
+
+    // Wrong expectations that the checks must catch: a count kept over the clear, a hold by
+    // the trigger before it, and an unlock before the fetch ends
+    if (plant) begin
+      env.enables[3].retire_period = period - 75;
+      env.enables[5].retire_period = Gap - 2;
+    end
+    check_busy_drain = 1'b1;
+    fork
+      busy_probes(d4 - 20, env.lines.size());
+    join_none
+    run_enables();
+
+    if (!env.model_only) begin
+      longint delivered;
+      longint line_out;
+      last_word = table_addr(f, big) + 32'(8 * (f.tables[big].word_count() - 1));
+      delivered = env.mem.delivered_at.exists(last_word) ? env.mem.delivered_at[last_word] : -1;
+      line_out  = eol_cycle.size() > 12 ? eol_cycle[12] - (now() - env.adc.cycle) : -1;
+      nbf_log::info($sformatf(
+                    "enable_resume: cleared at cycle %0d with %0d bursts outstanding, line 12 out at %0d, table %0d complete at %0d, unlocked at %0d",
+                    landed[k_fetch],
+                    inflight_at[k_fetch],
+                    line_out,
+                    big,
+                    delivered,
+                    unlocked_at[k_fetch]
+                    ));
+      if (delivered < landed[k_fetch] || inflight_at[k_fetch] == 0 || line_out < 0
+          || line_out + 64 > delivered)
+        nbf_log::error(
+            "enable_resume: the big table's fetch was not the last thing running at the clear");
+      else if (plant ? unlocked_at[k_fetch] > delivered : unlocked_at[k_fetch] < delivered)
+        nbf_log::error($sformatf(
+                       "enable_resume: ingest unlocked at cycle %0d, table %0d complete at %0d",
+                       unlocked_at[k_fetch],
+                       big,
+                       delivered
+                       ));
+      else if (unlocked_at[k_fetch] > delivered + 2 * 64)
+        nbf_log::error($sformatf(
+                       "enable_resume: ingest unlocked %0d cycles after table %0d was complete",
+                       unlocked_at[k_fetch] - delivered,
+                       big
+                       ));
+    end
     env.finish();
   endtask
 

@@ -82,7 +82,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 88 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
+| Top-level tests | 88 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass. The 89th run, `enable_resume`, was added later and fails on `STATUS.BUSY` (see known issues) | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
@@ -125,7 +125,7 @@ length, stream output input and APB read changes.
 | Merge counter width | The 24-bit merge counter of the stream output holds 2^24 - 1 lines, so a stall of the stream across more line ends than that (about 0.35 s at one retirement per sample period) loses the end-of-line beats past that count. The counter saturates there, and the gap shows in the 16-bit line numbers of the beats that follow unless the count lost is a multiple of 65,536. The specification states this limit, and an assertion catches it in simulation. |
 | Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
 | Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
-| `ENABLE` cleared during a table fetch | The specification does not say whether clearing `CTRL.ENABLE` waits for the table fetch of a line that has not been triggered yet. The block finishes that fetch first and keeps `STATUS.BUSY` and `LOCKED` high until it ends, 567 sample periods after the clear for a 1,204-word table (`enable_fetch` in `make test-top`). Nor does it say whether the frame and the watchdog count outlast a clear, so the tests commit after every new lock. |
+| `STATUS.BUSY` during a table fetch | The specification now says that a clear of `CTRL.ENABLE` waits for a running table fetch, also one of a line not yet triggered, that the frame carries on after the new lock, and that the watchdog count starts from zero at it. `enable_resume` in `make test-top` checks this without a commit between the clear and the set: the lines after each new lock are bit-exact on the next tables of the frame, the first retirement comes `WATCHDOG` periods after the new lock (198 cycles for 100 periods, 15 cycles for 8), and the ingest unlocks 13 cycles after the last word of a 1,204-word table arrives. The test fails because `STATUS.BUSY` reads 1 while that fetch is the only activity, both with `ENABLE` set and during the drain, although the register map gives `BUSY` as lines in flight or records waiting. It is listed in `dv/tests/known_failures.txt`. |
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
 | CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs run beside the simulations, and `line_queue` runs into its 30-minute limit, `line_records` takes about 15 minutes, and the mutant copies of m04 and m13 need the product-size build. |

@@ -45,19 +45,34 @@ period `d + 1`, so a trigger up to `d - 1` is counted and one from `d + 2` on
 is ignored. After a set at `e` the ingest locks again around `e + 10`, so a
 trigger up to `e + 8` is ignored. `plan_trigger` returns no line for an ignored
 trigger, and the plan fails where a trigger or a retirement would fall in the
-uncertain periods between. Because the specification does not say whether the
-frame and the watchdog count survive a clear, the plan needs a commit after
-each set before it counts a trigger or a retirement again.
+uncertain periods between. The frame outlasts a clear, so after a set without
+a commit the line numbers and the table index carry on.
+
+The lock lands at about `e + 10`, where the watchdog count starts from zero.
+`plan_retire_due` places the next retirement where the watchdog rule puts it:
+`WATCHDOG` periods after the last counted trigger, retirement or new lock, and
+never sooner than `GAP` after a trigger. A trigger before the clear holds back
+nothing after the new lock. The plan follows `WATCHDOG` through its planned
+writes. A count that starts at a commit is not predicted, because the plan
+does not fix the cycle in which a commit lands, so those tests still place
+their retirements with `plan_retire`. For retirements planned after a set and
+before any trigger, the test reads `CURRENT` from the new lock on. Its first
+step must come 2 x `WATCHDOG` cycles after the first `STATUS` read with
+`LOCKED`, and each further step as long after the one before, within 6 cycles
+(one read for each value and a period either way for the lock's sample phase).
 
 After each clear the test reads `STATUS` until `LOCKED` drops, logs each
 change of it, and checks that the ingest stayed locked until the last
 end-of-line beat of the lines triggered or retired before the clear had left
 the block, and that `BUSY` stayed high while a line computed. The unlock must come within 64 periods of the later of
 the clear and that last beat (a clear with a table fetch running allows the
-fetch time as well). Then `STATUS`, `CURRENT`, `CNT_LINES`, `LAST_STATUS`,
+fetch time as well), and no table burst may be outstanding at it. A test can
+also require `BUSY` to drop within 64 periods of that beat while a fetch still
+holds the lock (`enable_resume` does). Then `STATUS` (`FRAME_ACTIVE` unchanged, `BUSY` and `FETCH_BUSY` low), `CURRENT`, `CNT_LINES`, `LAST_STATUS`,
 `LAST_INFO` and the interrupt bits of the beats since the clear must match, no
 stream beat, interrupt or line number may follow while `ENABLE` stays clear,
-and after the next set `LOCKED` must read 0 once and then 1 within 24 periods.
+and after the next set `LOCKED` must read 0 once and then 1 within 24 periods,
+with `FRAME_ACTIVE` unchanged.
 
 ## Running
 
@@ -78,6 +93,7 @@ and a register dump. These plusargs help with debugging:
 | `+ERROR_LIMIT=n` | prints up to n errors (30 by default) |
 | `+TRIG_PHASE=p` | pulses every trigger in phase p of its sample period |
 | `+CRC_LEAD=n` | in `crc_timing`, sends the first CRC word n periods before the swap (3 by default) |
+| `+PLANT` | in `enable_resume`, expects line 2 on table 0, retirements 25 periods after the lock for a count kept over the clear and 14 periods for a hold by the trigger before it, and an unlock before the fetch ends, so the test must fail on each |
 
 ## Tests
 
@@ -160,6 +176,7 @@ where the test does not need the full array.
 | `enable_at_trigger` | a trigger that cuts line 0 one period before the clear is counted and one 3 periods after it is ignored, so line 1 runs whole on a table requested after the clear, then a clear between lines unlocks with nothing in flight, and the lines after each new lock and commit are clean |
 | `enable_fetch` | a clear while line 1's 1,204-word table is still arriving (the line stays clean), and a clear while the table of an untriggered line is fetched after a commit, after which a commit gives table 0 of that frame to the next line |
 | `enable_watchdog` | `WATCHDOG` at 50 with no triggers: a clear while line 0 computes with 11 retirements behind it, and a clear while only retirements run. No line is retired after either clear, the ingest unlocks, and with the watchdog off and a commit the next lines are clean |
+| `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. A known failure, because `BUSY` stays high during that fetch |
 
 ## Fault campaign
 
