@@ -740,8 +740,9 @@ completes, which is the setup phase out of reset.
      - ``STATUS``
      - RO
      - 0
-     - 0 ``LOCKED``; 1 ``FRAME_ACTIVE``; 2 ``BUSY`` (lines in flight or
-       records waiting); 3 ``FETCH_BUSY``; 4 ``COEF_PENDING``
+     - 0 ``LOCKED``; 1 ``FRAME_ACTIVE``; 2 ``BUSY`` (lines in flight,
+       records waiting or a table fetch running); 3 ``FETCH_BUSY`` (a table
+       fetch running); 4 ``COEF_PENDING``
    * - 0x010
      - ``FRAME_BASE``
      - RW shadow
