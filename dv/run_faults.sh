@@ -9,9 +9,7 @@ jobs=${JOBS:-$(nproc)}
 mapfile -t cfgs < <(grep -v '^\s*#' "$list" | grep -o 'cfg=[a-z]*' | sort -u | cut -d= -f2)
 grep -v '^\s*#' "$list" | grep -v 'cfg=' | grep -q . && cfgs+=(full)
 mapfile -t cfgs < <(printf '%s\n' "${cfgs[@]}" | sort -u)
-for cfg in "${cfgs[@]}"; do
-  dv/build_tb.sh "$out" "$cfg"
-done
+JOBS=$jobs dv/build_tb.sh "$out" "${cfgs[@]}"
 
 mkdir -p "$out/faults"
 run_one() {

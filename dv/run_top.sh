@@ -12,9 +12,7 @@ mapfile -t cfgs < <(grep -v '^\s*#' "$list" | grep -o 'cfg=[a-z]*' | sort -u | c
 grep -v '^\s*#' "$list" | grep -v 'cfg=' | grep -q . && cfgs+=(full)
 mapfile -t cfgs < <(printf '%s\n' "${cfgs[@]}" | sort -u)
 
-for cfg in "${cfgs[@]}"; do
-  dv/build_tb.sh "$out" "$cfg"
-done
+JOBS=$jobs dv/build_tb.sh "$out" "${cfgs[@]}"
 
 mkdir -p "$out/logs"
 run_one() {
@@ -44,7 +42,9 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^\s*#' "$list" | grep . |
+# Product-size tests first, because they take longest
+tests=$(grep -v '^\s*#' "$list" | grep .)
+{ grep -v 'cfg=reduced' <<<"$tests" || true; grep 'cfg=reduced' <<<"$tests" || true; } |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$out" | tee "$out/results.txt"
 
 pass=0 fail=0 kfail=0
