@@ -13,9 +13,10 @@ rm -rf "$out/data" "$out/merged.dat" "$out/annotate"
 mkdir -p "$out/data"
 
 # Tests
-# The coverage build is large and each test is short, so it is compiled
-# without optimization to save build time.
-export NBF_TB_VFLAGS="--coverage-line --coverage-user -CFLAGS -O0 $PWD/dv/coverage/coverage.vlt"
+# The coverage build is optimized like the test build. Built at -O0, its
+# tests ran about nine times slower in make coverage, which cost far more than
+# the optimization takes to compile.
+export NBF_TB_VFLAGS="--coverage-line --coverage-user $PWD/dv/coverage/coverage.vlt"
 export COVERAGE_DIR="$out/data"
 dv/run_top.sh "$out/top" "$list" || { echo "coverage: a test failed"; exit 1; }
 
