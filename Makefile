@@ -19,15 +19,18 @@ LINT_FLAGS   := --lint-only -Wall
 
 all: ci
 
-# The proofs run beside the simulations, because they are single threaded and
-# the longest takes about as long as the simulations
+# The proofs, lint with elaboration, and the simulations run side by side. The
+# proofs are single threaded and lint and elaboration take about a minute and a
+# half, so the simulations keep most of the cores.
 ci:
-	$(MAKE) lint elab
-	$(MAKE) -j2 --output-sync=target formal ci-sim
+	$(MAKE) -j3 --output-sync=target formal ci-lint ci-sim
 
-.PHONY: ci-sim
+.PHONY: ci-lint ci-sim
+ci-lint:
+	$(MAKE) -j1 lint elab
+
 ci-sim:
-	$(MAKE) test coverage mutants
+	$(MAKE) -j1 test coverage mutants
 
 # Every testbench build shares one object cache, so the mutant copies and
 # their baselines reuse what the tests compiled

@@ -182,12 +182,14 @@ test_key() {
 }
 
 # Baselines: the unmutated testbench of each size is built once, which also fills
-# the object cache, and every catching test must pass on it. A row waits for the
-# result of its own catching test only.
+# the object cache, and every catching test must pass on it. A row of the top
+# level builds once the baseline of its size is built, and runs its test once
+# the baseline has run that test.
 baseline_top() {
   local cfg=$1 dir="$out/baseline/top_$1" start=$SECONDS verdict test
   prepare "$dir"
   verdict=$(build_top "$dir" "$cfg" "$2")
+  touch "$out/baseline/built_$cfg"
   echo "baseline build $cfg: $verdict in $((SECONDS - start)) s"
   for test in "${@:3}"; do
     start=$SECONDS
@@ -215,6 +217,12 @@ baseline_done() {
   echo "$2 $((SECONDS - $3))" >"$file.new"
   mv "$file.new" "$file"
   echo "baseline $1: $2 in $((SECONDS - $3)) s"
+}
+
+wait_for() {
+  while [[ ! -f $1 ]]; do
+    sleep 2
+  done
 }
 
 # First line of the logs that names the failure
@@ -249,9 +257,12 @@ mutant() {
     test="eqy:${proof_of[$id]##*/}"
     status=$(proof "$id" "$dir")
   else
-    while [[ ! -f $out/baseline/tests/$(test_key "$test") ]]; do
-      sleep 5
-    done
+    if [[ $test == top:* ]]; then
+      cfg=$(test_cfg "$test")
+      wait_for "$out/baseline/built_$cfg"
+      verdict=$(build_top "$dir" "$cfg" "${row_build_jobs[$cfg]:-$build_jobs}")
+    fi
+    wait_for "$out/baseline/tests/$(test_key "$test")"
     read -r base_verdict base_seconds <"$out/baseline/tests/$(test_key "$test")"
     if [[ $base_verdict != passed ]]; then
       status=not-measurable
@@ -261,8 +272,6 @@ mutant() {
       limit=$((base_seconds * 5 > 300 ? base_seconds * 5 : 300))
       case $test in
         top:*)
-          cfg=$(test_cfg "$test")
-          verdict=$(build_top "$dir" "$cfg" "$build_jobs")
           [[ $verdict == built ]] && verdict=$(run_top "$dir" "$test" "$limit" "$dir/test.log")
           ;;
         *) verdict=$(run_unit "$dir" "$test" "$limit" "$dir/test.log") ;;
@@ -306,8 +315,9 @@ pool() {
 run_start=$SECONDS
 
 # Proofs need no build and start at once. The other rows start as soon as a slot
-# is free and wait there for their baseline. Rows of the reduced build come
-# first, then unit tests, then the full size, whose baseline takes longest.
+# is free and wait there for their baseline. Rows of the full size come first,
+# because their copies take longest to build, then the reduced size, then the
+# unit tests.
 declare -A tests_of_cfg
 unit_tests=()
 proved_rows=()
@@ -322,11 +332,11 @@ for id in "${selected[@]}"; do
     top:*)
       cfg=$(test_cfg "$test")
       tests_of_cfg[$cfg]+="$test"$'\n'
-      [[ $cfg == full ]] && rank_of[$id]=2 || rank_of[$id]=0
+      [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
       ;;
     *)
       unit_tests+=("$test")
-      rank_of[$id]=1
+      rank_of[$id]=2
       ;;
   esac
 done
@@ -340,8 +350,11 @@ if [[ ${#proved_rows[@]} -gt 0 ]]; then
   pool mutant "${proved_rows[@]}" &
 fi
 
-# Each baseline build gets half the cores, because the rows wait for them
+# Each baseline build gets half the cores, because the rows wait for them. A
+# copy of the full size gets as many, because a row that ties a signal to a
+# constant recompiles every file of the copy.
 per_build=$((jobs / 2 > 1 ? jobs / 2 : 1))
+declare -A row_build_jobs=([full]=$((per_build > build_jobs ? per_build : build_jobs)))
 for cfg in "${!tests_of_cfg[@]}"; do
   mapfile -t cfg_tests < <(printf '%s' "${tests_of_cfg[$cfg]}" | sort -u)
   baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &

@@ -65,8 +65,9 @@ setup in layout (see the known issues).
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing ccache
-and the Python packages. It runs `make lint` and `make elab`, then
-`make formal` beside `make test`, `make coverage` and `make mutants`.
+and the Python packages. It starts `make formal` at once and runs `make lint`
+and `make elab` beside it, and `make test`, `make coverage` and `make mutants`
+one after the other, also beside the proofs.
 `make test` includes the fault campaign (`make faults`). Verilator 5, slang,
 Yosys, SymbiYosys, eqy and Python 3.11 come with the machine image and are
 checked, not installed. The targets outside CI are `make accuracy`,
@@ -128,4 +129,4 @@ length, stream output input and APB read changes.
 | `ENABLE` cleared in a frame | No test clears `CTRL.ENABLE` while a frame is active, so the drain and unlock that the specification states are not checked at the top level. A watchdog that kept retiring lines after `ENABLE` was cleared would have kept the block from unlocking, and it now stops with `ENABLE`. |
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs run beside the simulations, and `line_queue` runs into its 30-minute limit, `line_records` takes about 15 minutes, and the mutant copies of m04 and m13 need the product-size build. |
+| CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs now start at once, but `line_queue` runs into its 30-minute limit and `line_records` takes about 15 minutes, so a run cannot end much before 31 minutes until `line_queue` closes. With `JOBS=3` on this shared machine (load 15 to 27 on eight cores), `make coverage` took 553 s instead of 1015 s, because its build is now optimized and its tests ran 364 s in total instead of 1710 s. `make mutants` took 1462 s instead of 1631 s, because the product-size copies of m04 and m13, which recompile every file, now start first. `make test` took 651 s instead of 706 s with both sizes built at once, and 972 s in the final run at the higher load. `make lint elab` took 91 s. Scaled to eight cores beside the proofs, we expect `make ci` to take about 32 minutes. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that took 209 s to 618 s each, against 14 s to 46 s for the other rows and about 200 s for the two proofs. |

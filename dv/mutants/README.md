@@ -35,10 +35,14 @@ The unmutated testbench is built once per size, and ccache then gives every
 copy the objects of the files the mutation leaves alone. For this the copies
 are built with `--output-groups 0`, because Verilator otherwise joins the C++
 files into as many groups as build jobs and one changed line recompiles a whole
-group. `MUTANT_JOBS` sets how many rows run at once (default `JOBS`) and
+group. A copy starts to build as soon as the unmutated build of its size has
+filled the cache, and its test runs once the baseline has run that test.
+`MUTANT_JOBS` sets how many rows run at once (default `JOBS`) and
 `MUTANT_BUILD_JOBS` the build jobs of each row (default 2). A mutation that
 changes the members of the model, as a signal tied to a constant can, still
-recompiles every file of its copy. The cache lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a
-folder kept between runs, which saves the cold build of the unmutated
-testbench. `run.sh m07 m21` runs only the rows named. The verdicts are collected in
+recompiles every file of its copy. The rows of the full size (m04 and m13)
+take longest, so they start first and build with half of `JOBS`. The cache
+lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a folder kept
+between runs, which saves the cold build of the unmutated testbench.
+`run.sh m07 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
