@@ -9,6 +9,11 @@
 # nbf_line_queue_check. The base case passes within seconds. The induction step is undecided:
 # bitwuzla ran for about 28 minutes until the 30-minute limit of run.sh (about 26 minutes
 # without the swap verdict cut), and yices ran beside it for as long without an answer.
+# Checked one assertion at a time, with all the others assumed in the cycle before, 33 of the
+# 47 assertions close within two minutes each and none gives a counterexample. The other 14
+# are the age and position bounds, which name every queue slot, and the stages swap, run and
+# close of line timing. Checked for a single slot, each of these closes within four minutes,
+# but all of them together for a single slot were still open after 15 minutes.
 [options]
 mode prove
 depth 1
