@@ -383,8 +383,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The runs below were made on a shared machine with two or three cores each.
-Three runs reached the end of the flow, and ``make pnr-report`` prints their
-summary lines (the stream output and the ingest pass):
+Five runs reached the end of the flow, and ``make pnr-report`` prints their
+summary lines (every unit but the register file passes):
 
 .. code-block:: text
 
@@ -392,6 +392,8 @@ summary lines (the stream output and the ingest pass):
    stream_out     22052      0     387354      2.055      5.126     0.356     0.154     0        0  met    ad009fe
    regs           18996      0     366739     -0.425      1.679     0.359     0.172     0        0  FAIL   b768dc6
    ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
+   delay_gen       3262      0      50460      1.430      2.468     0.386     0.182     0        0  met    8743ff3
+   sample_mem      9003      2     340376      0.757      4.283     0.303     0.118     0        0  met    8743ff3
 
 For the runs that did not reach the end of the flow, the figures come from the
 flow's metrics (``logs/.../*.json``) and reports of the last stage that each
@@ -458,11 +460,32 @@ global routes.
        cells). We stopped the run in clock tree synthesis after about
        50 minutes, and its worst paths were not analysed
      - ``make pnr UNIT=line_ctrl``, ``c47dd3c``
-   * - ``delay_gen``, ``sum``, ``interp``, ``sample_mem``, ``table_fetch``
+   * - ``line_ctrl``, after the fetch pick was registered
+     - NCH = 2, NBEAM = 2
      -
-     -
-     - not run
-     -
+     - no result. The run was started on ``66cb1fd`` and stopped in
+       synthesis, because a unit of this size could not finish in the
+       time that was left. After floorplan the unit's worst setup slack
+       is +0.19 ns at 24 levels (``tf_result_i`` to ``fetch_ptr_q``),
+       against +0.36 ns at 21 levels before the change
+     - ``syn/pnr.sh line_ctrl floorplan``, ``937c03d``
+   * - ``delay_gen``
+     - NCH = 2, NBEAM = 2
+     - 2,338 after synthesis, 3,262 at the end, 50,460 um2
+     - passes. Setup +1.430 ns slow and +2.468 ns fast, hold +0.386 ns slow
+       and +0.182 ns fast, no DRC violation, no unrouted net. The run took
+       65 minutes
+     - ``make pnr UNIT=delay_gen``, ``8743ff3``
+   * - ``sample_mem``
+     - NCH = 2, NBEAM = 2, two ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+     - 5,363 after synthesis, 9,003 at the end (2,634 timing repair
+       buffers), 340,376 um2 of which 192,533 um2 are the macros
+     - passes. Setup +0.757 ns slow and +4.283 ns fast, hold +0.303 ns slow
+       and +0.118 ns fast, no DRC violation, no unrouted net. The power
+       check finds every shape of ``VDD`` and ``VSS`` connected, with a
+       worst IR drop of 2.85 mV on ``VDD`` at the slow corner. The run took
+       2 hours 18 minutes on a machine loaded about twofold
+     - ``make pnr UNIT=sample_mem``, ``8743ff3``
 
 The first ``regs`` run failed on the APB read path. ``prdata_o`` was
 combinational from ``paddr_i`` through the address decode and the read mux,
@@ -511,8 +534,11 @@ routing. That run predates one later change to the unit, which counts only
 registered tokens that carry data or a record in ``busy_o`` (two gates on an
 output), and was not repeated.
 
-The power grid over the SRAM macros has not been through a run yet, because
-neither macro unit has been laid out.
+The power grid over the SRAM macros went through the ``sample_mem`` run.
+Placement of the grid gave 32 warnings that no Metal4 to Metal5 via fits
+where a stripe only grazes the end of a ``VDD!`` rail (0.07 um of overlap),
+and the flow's power check afterwards found every shape of ``VDD`` and
+``VSS`` connected.
 
 Gate-level check
 ----------------

@@ -93,6 +93,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
     bit [6:0] may = '0;
     bit idle_reported = 1'b0;
     bit busy_reported = 1'b0;
+    longint fetch_seen = -1;
 
     for (int j = 0; j < count; j++)
       if (env.lines[j].valid && env.lines[j].window_end - 2 > busy_until)
@@ -116,7 +117,9 @@ class nbf_tests_enable extends nbf_tests_fetch;
       if (!status[0]) break;
 
       // With every end-of-line beat out, no line is in flight and no record waits, so only a
-      // table fetch may hold the lock and BUSY. BUSY gets the unlock's 64 periods to drop.
+      // table fetch may hold the lock and BUSY. BUSY gets the unlock's 64 periods to drop after
+      // the last end-of-line beat and the end of the fetch.
+      if (status[3]) fetch_seen = now();
       if (status[3] && !status[2] && !busy_reported) begin
         busy_reported = 1'b1;
         nbf_log::error($sformatf("STATUS.FETCH_BUSY without BUSY at index %0d", env.adc.index()));
@@ -126,6 +129,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
         longint lines_out = landed[k] + offset;
         if (count > 0 && eol_cycle.size() >= count && eol_cycle[count-1] > lines_out)
           lines_out = eol_cycle[count-1];
+        if (fetch_seen > lines_out) lines_out = fetch_seen;
         if (now() > lines_out + 2 * 64) begin
           busy_reported = 1'b1;
           nbf_log::error($sformatf(
