@@ -68,6 +68,11 @@ test-unit:
 test-top:
 	dv/run_top.sh $(BUILD)/top dv/tests/top_tests.txt
 
+# Fifty seeds of the soak test, outside CI
+.PHONY: soak
+soak:
+	dv/run_top.sh $(BUILD)/top dv/tests/soak_seeds.txt
+
 # Targets measured at the top level
 accuracy:
 	dv/run_accuracy.sh $(BUILD)/accuracy
