@@ -529,7 +529,10 @@ multiple of 65,536.
 
 A data beat that is due when the output FIFO is full, or while end-of-line
 records wait to enter the FIFO, is dropped together with the rest of its line,
-and the line gets the ``TRUNCATED`` flag. The ADC side never waits for the
+and the line gets the ``TRUNCATED`` flag. Records wait while the line status
+queue or the merge counter holds one, also when the FIFO has room, and in the
+cycle a record arrives, because a line's data beats must never overtake the
+end-of-line beats of earlier lines. The ADC side never waits for the
 stream.
 
 .. list-table:: End-of-line status word (``tdata``)

@@ -130,6 +130,6 @@ length, stream output input and APB read changes.
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
 | Line control module size | `rtl/nbf_line_ctrl.sv` is 809 lines, about 700 of them logic, above the team's limit of about 600. The registered fetch pick can move into a module of its own. |
 | Retired line after a rejected table | The specification does not say whether a line retired by the watchdog after its table was rejected also reports that table's flags. `rejected_held` expects none, and the soak test does not check them. |
-| Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO. The specification does not say whether records draining into a FIFO that is not full count as waiting, so the soak test accepts truncated and merged lines near bursts of end-of-line beats and checks them with looser rules. |
+| Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
 | CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs now start at once, but `line_queue` runs into its 30-minute limit and `line_records` takes about 15 minutes, so a run cannot end much before 31 minutes until `line_queue` closes. With `JOBS=3` on this shared machine (load 15 to 27 on eight cores), `make coverage` took 553 s instead of 1015 s, because its build is now optimized and its tests ran 364 s in total instead of 1710 s. `make mutants` took 1462 s instead of 1631 s, because the product-size copies of m04 and m13, which recompile every file, now start first. `make test` took 651 s instead of 706 s with both sizes built at once, and 972 s in the final run at the higher load. `make lint elab` took 91 s. Scaled to eight cores beside the proofs, we expect `make ci` to take about 32 minutes. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that took 209 s to 618 s each, against 14 s to 46 s for the other rows and about 200 s for the two proofs. |
