@@ -92,7 +92,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of `rtl/` | 99.5 % of lines (372 of 374) and 98.8 % of branches (654 of 662) over the 83 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) is undecided after 30 minutes and listed in `dv/formal/known_failures.txt` | `make formal` |
-| Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15) | `make mutants` |
+| Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |

@@ -44,5 +44,5 @@ recompiles every file of its copy. The rows of the full size (m04 and m13)
 take longest, so they start first and build with half of `JOBS`. The cache
 lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a folder kept
 between runs, which saves the cold build of the unmutated testbench.
-`run.sh m07 m21` runs only the rows named. The verdicts are collected in
+`run.sh m08 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
