@@ -71,6 +71,9 @@ export CORE_AREA = 25 25 875 675
 else ifeq ($(NBF_UNIT),table_fetch)
 export DIE_AREA  = 0 0 1300 1150
 export CORE_AREA = 25 25 1275 1125
+# At the platform's density the cells crowd the macro pins, and global routing
+# overflowed on Metal2 and Metal3 there at 17 % average use
+export PLACE_DENSITY = 0.40
 else
 export CORE_UTILIZATION = 40
 endif
