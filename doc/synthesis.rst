@@ -486,6 +486,34 @@ global routes.
        worst IR drop of 2.85 mV on ``VDD`` at the slow corner. The run took
        2 hours 18 minutes on a machine loaded about twofold
      - ``make pnr UNIT=sample_mem``, ``8743ff3``
+   * - ``table_fetch``, first run
+     - NCH = 16, NBEAM = 2, eight 1P macros
+     - 14,222 routed nets after timing repair
+     - failed global routing with congestion after 30 extra iterations.
+       Average use was 17 %, but Metal2 (2,522), Metal3 (1,085) and Metal4
+       (1,093) had overflowing edges, at most 3 tracks each, where
+       placement had packed the cells against the macro pins at the
+       platform's density of 0.65. The second run places at 0.40
+     - ``make pnr UNIT=table_fetch``, ``66cb1fd``
+   * - ``table_fetch``, second run
+     - NCH = 16, NBEAM = 2, eight 1P macros
+     - 8,728 after synthesis
+     - no result. Placement at a density of 0.40 reached a weighted
+       routing congestion of 1.77 and the run was stopped in global routing
+     - ``make pnr UNIT=table_fetch``, ``612f560``
+   * - ``interp``
+     - NCH = 2, NBEAM = 2
+     - 36,178 after synthesis
+     - no result. Setup +0.275 ns and hold +0.201 ns at the slow corner after
+       global routing. Detailed routing had reached 60 % of its first
+       iteration with 13,341 violations after 31 minutes when the run was
+       stopped
+     - ``make pnr UNIT=interp``, ``8743ff3``
+   * - ``sum``
+     - NCH = 2, NBEAM = 2
+     -
+     - not run
+     -
 
 The first ``regs`` run failed on the APB read path. ``prdata_o`` was
 combinational from ``paddr_i`` through the address decode and the read mux,

@@ -42,8 +42,9 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
 
 The interface specification is `doc/interface.rst`. The design, the review of
 the plan and the accuracy study are in `doc/`. The block is not released yet:
-six of the nine units have not been laid out and the register file misses
-setup in layout (see the known issues).
+line control, the table fetch, the interpolator and the summation have no
+layout that reached the end of the flow, and the register file misses setup in
+layout (see the known issues).
 
 ## Layout
 
@@ -103,6 +104,8 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,762 cells, every net routed, no DRC violation, setup +2.941 ns (slow) and +5.170 ns (fast), hold +0.392 ns (slow) and +0.176 ns (fast), on commit `c47dd3c` | `make pnr UNIT=ingest` |
 | Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
+| Layout, delay generator (2 channels, 2 beams) | 3,262 cells, every net routed, no DRC violation, setup +1.430 ns (slow) and +2.468 ns (fast), hold +0.386 ns (slow) and +0.182 ns (fast), on commit `8743ff3` | `make pnr UNIT=delay_gen` |
+| Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,003 cells, every net routed, no DRC violation, setup +0.757 ns (slow) and +4.283 ns (fast), hold +0.303 ns (slow) and +0.118 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 2.85 mV, on commit `8743ff3` | `make pnr UNIT=sample_mem` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
@@ -115,7 +118,7 @@ length, stream output input and APB read changes.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Three of the nine units have been through the flow. The stream output and the ingest pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). The line control run showed -0.909 ns of setup slack after placement, before timing repair, and was stopped in clock tree synthesis, and the delay generator, summation, interpolator, sample memory and table fetch have not been run, so the SRAM power grid has never been through a run. |
+| Layout | Five of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator and the sample memory pass, the last with its two 2P macros and their power grid. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control (36,959 cells after synthesis) showed -0.909 ns of setup slack after placement in its first run, which was stopped in clock tree synthesis. Its fetch pick is now registered (+0.19 ns at 24 levels after floorplan, `syn/pnr.sh line_ctrl floorplan`), and a second run was stopped in synthesis because it could not finish in the time left. The first table fetch run failed global routing with congestion next to the macros. The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) had +0.275 ns of setup and +0.201 ns of hold slack after global routing, and its detailed routing was at 60 % of the first iteration with 13,341 violations after 31 minutes when the run was stopped. The second table fetch run, placed at a density of 0.40, was stopped in global routing. The summation has not been run. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step did not finish within the 30 minutes that `make formal` allows. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
@@ -132,4 +135,4 @@ length, stream output input and APB read changes.
 | Retired line after a rejected table | The specification does not say whether a line retired by the watchdog after its table was rejected also reports that table's flags. `rejected_held` expects none, and the soak test does not check them. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` took 40 minutes on a clean clone of an eight-core machine that was running a layout beside it, longer than the half hour that `make ci` aims at. The proofs now start at once, but `line_queue` runs into its 30-minute limit and `line_records` takes about 15 minutes, so a run cannot end much before 31 minutes until `line_queue` closes. With `JOBS=3` on this shared machine (load 15 to 27 on eight cores), `make coverage` took 553 s instead of 1015 s, because its build is now optimized and its tests ran 364 s in total instead of 1710 s. `make mutants` took 1462 s instead of 1631 s, because the product-size copies of m04 and m13, which recompile every file, now start first. `make test` took 651 s instead of 706 s with both sizes built at once, and 972 s in the final run at the higher load. `make lint elab` took 91 s. Scaled to eight cores beside the proofs, we expect `make ci` to take about 32 minutes. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that took 209 s to 618 s each, against 14 s to 46 s for the other rows and about 200 s for the two proofs. |
+| CI run time | `.ci/run` on a clean clone with an empty HOME took 22 minutes 17 seconds (commit `0add5a6`) on an eight-core machine that was running two layouts and a synthesis beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,330 s of that run, so it sets the run time. Under a heavier load it took 1,611 s of its 1,800 s limit in `run.sh`, so a busy machine can time it out. The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
