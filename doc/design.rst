@@ -208,6 +208,13 @@ and ``w + 18``, for example, the line of ``w`` gets the retirement at ``w +
 16`` in its retired run and the empty line of ``w + 17`` in its empty run, and
 the line of ``w + 18`` takes the next entry.
 
+The retired run also keeps the table flags of its lines, taken from the
+rejected table that each retirement drops. We keep only the flags that every
+line of the run has (the first retirement sets them, each later one ANDs its
+own in), because a count has room for one set of flags and a flag must never
+be reported for a line whose own table did not set it. A retirement that takes
+an entry of its own puts its table flags into the entry's flags.
+
 Entries leave from the head, one per sample period, once they are done.
 ``nbf_line_records`` sends the head entry as one record, or as two records in
 consecutive periods when both runs are non-zero, because a record carries

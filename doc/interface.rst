@@ -614,6 +614,15 @@ the pending line is retired: it takes the next line number and table index,
 its table is discarded, it gets ``MISSING_TRIGGER`` and its end-of-line beat,
 and the next table's fetch starts.
 
+A line whose table was rejected by the time of its retirement also keeps that
+table's flags (``TABLE_CRC``, ``TABLE_AXI``, ``TABLE_FORMAT``). A table that is
+still being fetched, or whose fetch has not started, leaves no flag. The lines
+retired behind one line, while its end-of-line record is still in line
+control, are counted in that line's queue entry with a single set of table
+flags, which holds only the flags that all of them have. For example, two
+lines retired behind a long line, the first after a ``TABLE_AXI`` rejection and
+the second with a good table, both end with ``MISSING_TRIGGER`` alone.
+
 A retirement never comes sooner than ``GAP`` sample periods after the last
 counted trigger. With ``WATCHDOG`` below 16, the first retirement after a
 trigger at ``w0`` therefore falls at ``w0 + 16`` and the next ones follow every

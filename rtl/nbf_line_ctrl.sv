@@ -83,9 +83,17 @@ module nbf_line_ctrl
   typedef logic [QueueIdxW-1:0] queue_idx_t;
   typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
 
+  // Table flags of a retired line whose table was rejected before the retirement
+  typedef struct packed {
+    logic crc;
+    logic axi;
+    logic format;
+  } table_errors_t;
+
   // What the records of an entry are made of: its own flags, then the retired run and the empty run
   typedef struct packed {
     logic [RepW-1:0] missing_run;
+    table_errors_t missing_errors;
     logic [RepW-1:0] empty_run;
     line_flags_t flags;
   } entry_status_t;
@@ -181,6 +189,7 @@ module nbf_line_ctrl
 
   // Records
   logic head_ready;
+  line_flags_t head_missing_flags;
   logic head_pop;
   logic stage_valid;
   status_rec_t stage_rec;
@@ -196,6 +205,7 @@ module nbf_line_ctrl
   logic retire_merge;
   logic push_open;
   logic early_cancel;
+  table_errors_t retire_errors;
   logic [WidxW-1:0] since_trigger;
   logic [LenW+1:0] cut_limit;
   logic [QueuePtrW-1:0] queue_count;
@@ -287,6 +297,7 @@ module nbf_line_ctrl
     empty_merge       = 1'b0;
     push_open         = 1'b0;
     early_cancel      = 1'b0;
+    retire_errors     = '0;
     push_ptr          = tail_q;
     new_entry         = '0;
 
@@ -482,11 +493,26 @@ module nbf_line_ctrl
         end else begin
           table_take = 1'b1;
         end
+
+        // A table rejected by now keeps its flags on the retired line
+        retire_errors.crc    = pend_head.err_crc;
+        retire_errors.axi    = pend_head.err_axi;
+        retire_errors.format = pend_head.err_format;
+
+        // A run has one set of table flags, so it keeps only those that all its lines share
         if (retire_merge) begin
           queue_d[tail_last_idx].status.missing_run = queue_q[tail_last_idx].status.missing_run + 1'b1;
+          if (queue_q[tail_last_idx].status.missing_run == '0) begin
+            queue_d[tail_last_idx].status.missing_errors = retire_errors;
+          end else begin
+            queue_d[tail_last_idx].status.missing_errors = queue_q[tail_last_idx].status.missing_errors & retire_errors;
+          end
         end else begin
           new_entry.line_no                      = next_line;
           new_entry.status.flags.missing_trigger = 1'b1;
+          new_entry.status.flags.table_crc       = retire_errors.crc;
+          new_entry.status.flags.table_axi       = retire_errors.axi;
+          new_entry.status.flags.table_format    = retire_errors.format;
           new_entry.done                         = 1'b1;
           queue_d[tail_idx]                      = new_entry;
           tail_d                                 = tail_q + 1'b1;
@@ -667,22 +693,30 @@ module nbf_line_ctrl
 
   assign head_ready = (head_q != tail_q) && queue_q[head_idx].done;
 
+  always_comb begin
+    head_missing_flags              = '0;
+    head_missing_flags.table_crc    = queue_q[head_idx].status.missing_errors.crc;
+    head_missing_flags.table_axi    = queue_q[head_idx].status.missing_errors.axi;
+    head_missing_flags.table_format = queue_q[head_idx].status.missing_errors.format;
+  end
+
   nbf_line_records #(
       .RepW(RepW)
   ) u_records (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .phase_i       (phase_i),
-      .head_ready_i  (head_ready),
-      .head_line_i   (queue_q[head_idx].line_no),
-      .head_flags_i  (queue_q[head_idx].status.flags),
-      .head_missing_i(queue_q[head_idx].status.missing_run),
-      .head_empty_i  (queue_q[head_idx].status.empty_run),
-      .queue_empty_i (head_q == tail_q),
-      .next_line_i   (next_line),
-      .pop_o         (head_pop),
-      .rec_valid_o   (stage_valid),
-      .rec_o         (stage_rec)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .phase_i             (phase_i),
+      .head_ready_i        (head_ready),
+      .head_line_i         (queue_q[head_idx].line_no),
+      .head_flags_i        (queue_q[head_idx].status.flags),
+      .head_missing_i      (queue_q[head_idx].status.missing_run),
+      .head_missing_flags_i(head_missing_flags),
+      .head_empty_i        (queue_q[head_idx].status.empty_run),
+      .queue_empty_i       (head_q == tail_q),
+      .next_line_i         (next_line),
+      .pop_o               (head_pop),
+      .rec_valid_o         (stage_valid),
+      .rec_o               (stage_rec)
   );
 
   nbf_line_timing #(
@@ -803,6 +837,9 @@ module nbf_line_ctrl
   end
 `endif
 
+  `NBF_ASSERT(
+      RunErrorsNeedRun,
+      !head_ready || (queue_q[head_idx].status.missing_run != '0) || (queue_q[head_idx].status.missing_errors == '0))
   `NBF_ASSERT(TailRunsEmptyFree,
               (queue_count == '0) || (queue_q[tail_last_idx].status.empty_run == '0))
 

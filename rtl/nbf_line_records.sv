@@ -20,6 +20,7 @@ module nbf_line_records
     input  logic        [LineW-1:0] head_line_i,
     input  line_flags_t             head_flags_i,
     input  logic        [ RepW-1:0] head_missing_i,
+    input  line_flags_t             head_missing_flags_i,
     input  logic        [ RepW-1:0] head_empty_i,
     input  logic                    queue_empty_i,
     input  logic        [LineW-1:0] next_line_i,
@@ -57,7 +58,8 @@ module nbf_line_records
         stage_rec_d.line_no = head_line_i;
         stage_rec_d.flags   = head_flags_i;
         if (head_missing_i != '0) begin
-          stage_rec_d.rep_count                 = LineW'(head_missing_i);
+          stage_rec_d.rep_count = LineW'(head_missing_i);
+          stage_rec_d.rep_flags = head_missing_flags_i;
           stage_rec_d.rep_flags.missing_trigger = 1'b1;
         end else if (head_empty_i != '0) begin
           stage_rec_d.rep_count = LineW'(head_empty_i);

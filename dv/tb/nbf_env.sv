@@ -329,6 +329,11 @@ class nbf_env;
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.retired = 1'b1;
+    // The settings decide which checks its table fails
+    ln.beams_log2 = frame.beams_log2;
+    ln.half = frame.half;
+    ln.first = frame.first;
+    ln.width = frame.width;
     if (stim.trig_index.size() > 0 && index < stim.trig_index[$] + Gap)
       nbf_log::error($sformatf(
                      "plan: retirement at %0d sooner than GAP after the trigger at %0d",
@@ -447,6 +452,7 @@ class nbf_env;
                        stim.nper
                        ));
     end
+    model.share_retired_flags(lines);
 
     // Lines in flight at a clear must all end before the ingest unlocks
     foreach (enables[k]) begin

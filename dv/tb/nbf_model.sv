@@ -308,9 +308,16 @@ class nbf_model;
     ln.tau_trace = new[0];
 
     if (ln.retired) begin
-      flags[FlagMissingTrigger] = 1'b1;
+      flags[FlagMissingTrigger]  = 1'b1;
       ln.dont_care[FlagNotReady] = 1'b1;
-      ln.exp_flags = flags;
+      // Without a planned rejection the fetch may still run at the retirement
+      if (ln.table_rejected) flags |= d.flags;
+      else ln.dont_care |= d.flags;
+      if (ln.table_rejected && d.flags == 0)
+        nbf_log::error(
+            $sformatf(
+            "plan: line %0d is retired after a rejection, but its table is good", ln.line_no));
+      ln.exp_flags  = flags;
       ln.check_data = 1'b0;
       return;
     end
@@ -346,6 +353,40 @@ class nbf_model;
     if (ln.valid) datapath(ln, d, flags);
     ln.exp_flags  = flags;
     ln.check_data = ln.valid && (flags & ~exact_flags) == 0;
+  endfunction
+
+  // Retired lines that follow one line share a single set of table flags, the ones they all
+  // have. A run is exact when its flags agree, otherwise each line may lose its own.
+  function void share_retired_flags(ref nbf_line lines[$]);
+    int first = 0;
+    while (first < lines.size()) begin
+      int last = first;
+      bit agree = 1'b1;
+      if (!lines[first].retired) begin
+        first++;
+        continue;
+      end
+      while (last + 1 < lines.size() && lines[last+1].retired) last++;
+      for (int k = first; k <= last; k++) begin
+        if (table_known(lines[k]) != 1'b1 || table_errors(lines[k]) != table_errors(lines[first]))
+          agree = 1'b0;
+      end
+      if (!agree) begin
+        for (int k = first; k <= last; k++) begin
+          lines[k].dont_care |= table_errors(lines[k]);
+          lines[k].exp_flags &= ~table_errors(lines[k]);
+        end
+      end
+      first = last + 1;
+    end
+  endfunction
+
+  function bit table_known(nbf_line ln);
+    return ln.table_rejected || ln.table_seen.flags == 0;
+  endfunction
+
+  function bit [15:0] table_errors(nbf_line ln);
+    return ln.table_seen.flags & 16'((1 << FlagTableCrc) | (1 << FlagTableAxi) | (1 << FlagTableFormat));
   endfunction
 
   function void datapath(nbf_line ln, nbf_decoded d, ref bit [15:0] flags);

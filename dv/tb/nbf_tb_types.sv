@@ -213,6 +213,8 @@ class nbf_line;
 
   // Expectation
   bit table_not_ready;
+  // A retired line whose table the plan rejects before the retirement
+  bit table_rejected;
   bit [15:0] exp_flags;
   bit [15:0] dont_care;
   // The end-of-line record may be merged with its neighbours in the line status queue

@@ -27,6 +27,7 @@ class nbf_tests_errors extends nbf_tests_faults;
       "rejected_prefetch": rejected_prefetch();
       "rejected_chain": rejected_chain();
       "rejected_held": rejected_held();
+      "retired_runs": retired_runs();
       default: super.run_extra(name, found);
     endcase
   endtask
@@ -1137,7 +1138,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     int period = 650;
     int w0 = 40;
     int commit_at = 1985;
-    bit [15:0] missing = 16'(1 << FlagMissingTrigger);
+    bit [15:0] retired = 16'((1 << FlagMissingTrigger) | (1 << FlagTableAxi));
     bit [15:0] expected[$];
     nbf_frame f;
     nbf_frame g;
@@ -1154,21 +1155,23 @@ class nbf_tests_errors extends nbf_tests_faults;
     env.stim.fill_noise(rng, 6000);
     env.plan_frame_commit(20, f);
 
-    // Lines 1 and 2 are retired while tables 1 and 2 wait rejected ahead of table 3, and
-    // line 3 keeps table 3. Tables 4 and 5 are rejected after line 3's swap, and the commit
+    // Lines 1 and 2 are retired while tables 1 and 2 wait rejected ahead of table 3, so both
+    // keep TABLE_AXI, and line 3 keeps table 3. Tables 4 and 5 are rejected after line 3's swap, and the commit
     // drops them with table 6.
     foreach (f.tables[k]) begin
       if (k inside {1, 2, 4, 5}) env.mem.resp_map[table_addr(f, k)] = k % 2 == 1 ? 2'b11 : 2'b10;
     end
     void'(env.plan_trigger(w0));
-    void'(env.plan_retire(w0 + period));
-    void'(env.plan_retire(w0 + 2 * period));
+    for (int k = 1; k <= 2; k++) begin
+      nbf_line ln = env.plan_retire(w0 + k * period);
+      ln.table_rejected = 1'b1;
+    end
     void'(env.plan_trigger(w0 + 2 * period + 60));
     env.plan_frame_commit(commit_at, g);
     void'(env.plan_trigger(commit_at + 15));
     env.plan_write(commit_at + 100, RegCtrl, 32'h5);
     env.evaluate();
-    expected = '{0, missing, missing, 0, 0};
+    expected = '{0, retired, retired, 0, 0};
     check_plan("rejected_held", expected);
     if (env.lines[3].table_index != 3 || env.lines[4].table_index != 0)
       nbf_log::error("rejected_held: planned tables of lines 3 and 4");
@@ -1185,6 +1188,51 @@ class nbf_tests_errors extends nbf_tests_faults;
         nbf_log::error("rejected_held: table 5 never requested, commit case not run");
     end
     env.finish();
+  endtask
+
+  // Retired lines behind one running line keep only the table flags that all of them have
+  task retired_runs();
+    int len = 2000;
+    int period = 700;
+    int w1 = 2200;
+    int w2 = 4250;
+    bit [15:0] missing = 16'(1 << FlagMissingTrigger);
+    bit [15:0] retired = 16'((1 << FlagMissingTrigger) | (1 << FlagTableAxi));
+    bit [15:0] expected[$];
+    nbf_frame f;
+    if (!require(16, 2)) return;
+    f = new_frame(1, 1'b0, 0, 16, len);
+    for (int k = 0; k < 8; k++) f.tables.push_back(random_table(f, 8));
+    env.watchdog = period;
+    setup(f, w2 + len + int'(Lag) + 1000, 1'b0);
+    env.stim.fill_noise(rng, 6000);
+    env.plan_frame_commit(20, f);
+
+    // Lines 1 to 3 join the run of line 0 with a rejected, a good and a rejected table, so
+    // none of them keeps TABLE_AXI. Lines 5 and 6 join line 4 with two rejected tables and
+    // both keep it. Each rejection comes hundreds of periods before its retirement.
+    foreach (f.tables[k]) begin
+      if (k inside {1, 3, 5, 6}) env.mem.resp_map[table_addr(f, k)] = 2'b10;
+    end
+    void'(env.plan_trigger(40));
+    for (int k = 1; k <= 3; k++) begin
+      nbf_line ln = env.plan_retire(40 + k * period);
+      ln.table_rejected = k != 2;
+    end
+    void'(env.plan_trigger(w1));
+    for (int k = 1; k <= 2; k++) begin
+      nbf_line ln = env.plan_retire(w1 + k * period);
+      ln.table_rejected = 1'b1;
+    end
+    void'(env.plan_trigger(w2));
+    env.plan_write(w2 + 100, RegCtrl, 32'h5);
+    env.evaluate();
+    expected = '{0, missing, missing, missing, 0, retired, retired, 0};
+    check_plan("retired_runs", expected);
+
+    // The model leaves the flags of a mixed run open, and here the run is known
+    for (int j = 1; j <= 3; j++) env.lines[j].dont_care = 16'(1 << FlagNotReady);
+    env.run();
   endtask
 
   // Lines whose tables were rejected and that are then emptied carry only ABORTED and EMPTY

@@ -24,6 +24,8 @@ class nbf_tests_soak extends nbf_tests_enable;
     int frame;
     bit phase;
     soak_kind_e line_kind;
+    // A retirement that certainly comes after its table was rejected
+    bit rejected;
   } soak_event_t;
 
   // A commit lands within this many periods of its planned index, because its nine writes
@@ -133,6 +135,13 @@ class nbf_tests_soak extends nbf_tests_enable;
     e.phase = phase;
     e.line_kind = line_kind;
     events.push_back(e);
+  endfunction
+
+  // A retirement with the latest fetch start of its line's table
+  function void add_retire(int index, nbf_frame f, int frame, int tix, int fetch_by);
+    add_event(EventRetire, index, frame);
+    events[$].rejected = !table_ok[table_addr(f, tix)] &&
+        fetch_by + soak_fetch_bound(f.tables[tix].word_count()) + RetireMargin <= index;
   endfunction
 
   function int clamp_length(int length);
@@ -361,10 +370,11 @@ class nbf_tests_soak extends nbf_tests_enable;
             return;
           end
           if (wd_hi + wd + RetireMargin < commit_at) begin
-            add_event(EventRetire, wd_lo + wd, k - 1);
+            add_retire(wd_lo + wd, frames[k-1], k - 1, tix, bound);
             tix = (tix + 1) % frames[k-1].tables.size();
             wd_lo += wd;
             wd_hi += wd;
+            bound = max2(bound, wd_hi + 1);
           end else begin
             commit_at = wd_hi + wd + RetireMargin + 1;
           end
@@ -462,7 +472,7 @@ class nbf_tests_soak extends nbf_tests_enable;
           // the trigger placed again. One beside the trigger moves the trigger after it.
           if (wd == 0 || wd_lo + wd > at + RetireMargin) break;
           if (wd_hi + wd + RetireMargin < at) begin
-            add_event(EventRetire, wd_lo + wd, k);
+            add_retire(wd_lo + wd, f, k, tix, bound);
             tix = (tix + 1) % f.tables.size();
             wd_lo += wd;
             wd_hi += wd;
@@ -563,7 +573,10 @@ class nbf_tests_soak extends nbf_tests_enable;
           nbf_line ln = env.plan_trigger(e.index, e.phase);
           if (e.line_kind == SoakUnready) ln.table_not_ready = 1'b1;
         end
-        EventRetire: void'(env.plan_retire(e.index));
+        EventRetire: begin
+          nbf_line ln = env.plan_retire(e.index);
+          ln.table_rejected = e.rejected;
+        end
         EventCoef: begin
           int kept[64] = env.coef;
           lagrange_bank(rng.range(0, 200));
@@ -588,14 +601,11 @@ class nbf_tests_soak extends nbf_tests_enable;
       nbf_line ln = env.lines[j];
       if (ln.table_not_ready && !ln.exp_flags[FlagNotReady])
         nbf_log::error($sformatf("soak: line %0d planned late, flags 0x%04h", j, ln.exp_flags));
-      // The specification does not say whether a retired line keeps the flags of a table
-      // rejected before the retirement
-      if (ln.retired && !table_ok[ln.table_addr]) ln.dont_care |= 16'h0007;
     end
     exposed = soak_exposure();
     if ($test$plusargs("PLANT")) plant_mismatch();
     nbf_log::info($sformatf(
-                  "soak: %0d frames, %0d ignored triggers, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure",
+                  "soak: %0d frames, %0d ignored triggers, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired, %0d of them checked for table flags), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure",
                   nframes,
                   ignored,
                   env.lines.size(),
@@ -605,6 +615,7 @@ class nbf_tests_soak extends nbf_tests_enable;
                   kind_count[3],
                   kind_count[4],
                   count_retired(),
+                  count_rejected(),
                   damaged_tables,
                   wd,
                   lat_min,
@@ -628,6 +639,14 @@ class nbf_tests_soak extends nbf_tests_enable;
     end
     env.finish();
   endtask
+
+  // Retired lines whose table flags are checked exactly
+  function int count_rejected();
+    int n = 0;
+    foreach (env.lines[j])
+    if (env.lines[j].retired && (env.lines[j].exp_flags & 16'h0007) != 0) n++;
+    return n;
+  endfunction
 
   function int count_retired();
     int n = 0;

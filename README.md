@@ -84,7 +84,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 92 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
+| Top-level tests | 93 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
@@ -131,8 +131,8 @@ length, stream output input and APB read changes.
 | Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
 | Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
-| Line control module size | `rtl/nbf_line_ctrl.sv` is 809 lines, about 700 of them logic, above the team's limit of about 600. The registered fetch pick can move into a module of its own. |
-| Retired line after a rejected table | The specification does not say whether a line retired by the watchdog after its table was rejected also reports that table's flags. `rejected_held` expects none, and the soak test does not check them. |
+| Line control module size | `rtl/nbf_line_ctrl.sv` is 846 lines, about 730 of them logic, above the team's limit of about 600. The registered fetch pick can move into a module of its own. |
+| Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
 | CI run time | `.ci/run` on a clean clone with an empty HOME took 22 minutes 17 seconds (commit `0add5a6`) on an eight-core machine that was running two layouts and a synthesis beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,330 s of that run, so it sets the run time. Under a heavier load it took 1,611 s of its 1,800 s limit in `run.sh`, so a busy machine can time it out. The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |

@@ -168,7 +168,8 @@ where the test does not need the full array.
 | `abort_edges` | cuts in the period of the running line's swap, in its first output period and the one before, one period after its swap, and triggers exactly `L + 16` and `L + 15` periods apart, then a table that fails its CRC in the period its line is emptied (only `ABORTED` and `EMPTY`) |
 | `rejected_prefetch` | a table rejected on its header long before its line is triggered starts the next table's fetch at once, so a following line with a 1,834-word table is clean |
 | `rejected_chain` | tables 1 to 4 rejected on their headers, each fetch starting at once after the one before, fill the four descriptors of untriggered lines, so table 5 is requested only at line 1's trigger and its line is clean |
-| `rejected_held` | two watchdog retirements while rejected tables wait ahead of a running fetch, which keeps going for the next triggered line, then a commit while two rejected tables and a third fetch are held, after which the first line of the new frame is clean |
+| `rejected_held` | two watchdog retirements while rejected tables wait ahead of a running fetch, which keeps going for the next triggered line, and both retired lines keep `TABLE_AXI`, then a commit while two rejected tables and a third fetch are held, after which the first line of the new frame is clean |
+| `retired_runs` | three lines retired behind a long line with a rejected, a good and a rejected table all end with `MISSING_TRIGGER` alone, and two lines retired behind the next line with rejected tables both keep `TABLE_AXI` |
 | `empty_rejected` | a line whose table was rejected before its trigger, and one whose table fails its CRC three periods after its trigger, are both emptied and carry only `ABORTED` and `EMPTY` |
 | `random_errors` | 60 lines with random cuts, empty lines and lines left too little fetch time, and 40 percent of the tables damaged by a flipped bit, an error response (some past the last word) or a bad unit, with random backpressure |
 | `soak` | random frames, table faults and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run (see below) |
@@ -250,8 +251,16 @@ line may be `TRUNCATED`, in which case it must have delivered fewer beats than
 its length and those beats must match the model. Such lines may also be
 merged. A run of merged lines reports 0 beats and one set of flags, which must
 hold every flag of each line of the run and none that no line of the run can
-have. A retired line whose table was rejected before the retirement may carry
-its table flags, because the specification does not say whether it keeps them.
+have.
+
+The model expects the table flags of a retired line only when the test marks
+its table as rejected before the retirement. Otherwise those flags are left
+open, because the model does not time the fetch. The soak test marks a
+retirement when its table is damaged and the slowest fetch, counted from the
+latest start of that table's fetch, ends at least 6 periods before it.
+Consecutive retired lines can share one set of table flags in the line queue,
+so the model checks their table flags exactly only when all of them are known
+and agree.
 
 After the run, every counter must equal its count of the end-of-line beats
 seen, `LAST_STATUS` and `LAST_INFO` must describe the last one, every error log
