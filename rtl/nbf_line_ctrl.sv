@@ -155,6 +155,12 @@ module nbf_line_ctrl
   } cut_t;
   cut_t cut_q, cut_d;
 
+  // Swap test of every entry
+  // Entries change their w0 and swap flag only at a tick, so each entry's swap test is made
+  // in phase 0 and registered. The tick then selects one bit by swap_ptr_q instead of muxing
+  // w0 into a subtractor on the way to the fetch start.
+  logic [LineQueueDepth-1:0] swap_ready_q, swap_ready_d;
+
   // Line queue
   entry_t queue_q[LineQueueDepth];
   entry_t queue_d[LineQueueDepth];
@@ -162,6 +168,11 @@ module nbf_line_ctrl
   queue_ptr_t tail_q, tail_d;
   queue_ptr_t swap_ptr_q, swap_ptr_d;
   queue_ptr_t fetch_ptr_q, fetch_ptr_d;
+  // Fetch pointer without [0] and with [1] the step of a fetch result. Both are carried
+  // through the pointer updates and one is picked at the end, which keeps the tag compare
+  // of the result off the pointer compare chain.
+  queue_ptr_t fetch_next[2];
+  logic result_step;
   logic last_trig_valid_q, last_trig_valid_d;
   queue_ptr_t last_trig_ptr_q, last_trig_ptr_d;
   logic [LineW-1:0] next_line;
@@ -275,7 +286,8 @@ module nbf_line_ctrl
     head_d            = head_q;
     tail_d            = tail_q;
     swap_ptr_d        = swap_ptr_q;
-    fetch_ptr_d       = fetch_ptr_q;
+    fetch_next        = '{fetch_ptr_q, fetch_ptr_q + 1'b1};
+    result_step       = 1'b0;
     last_trig_valid_d = last_trig_valid_q;
     last_trig_ptr_d   = last_trig_ptr_q;
     pend_d            = pend_q;
@@ -342,13 +354,13 @@ module nbf_line_ctrl
         queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
         queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
         queue_d[fetch_idx].status.flags.table_format = tf_result_i.err_format;
-        fetch_ptr_d                                  = fetch_ptr_q + 1'b1;
+        result_step                                  = 1'b1;
       end
     end
 
     // Commit and stop drop the tables of the untriggered lines
     if (commit_i || stop_i) begin
-      if (fetch_running_d && (fetch_ptr_d == tail_q)) begin
+      if (fetch_running_d && (fetch_next[0] == tail_q)) begin
         fetch_running_d = 1'b0;
         tf_cancel_d     = 1'b1;
       end
@@ -369,7 +381,7 @@ module nbf_line_ctrl
       end
 
       // Swap of the oldest unswapped line in the next period
-      swap_due = (swap_ptr_q != tail_q) && swap_pending && ((period_q - swap_w0) >= SwapLead);
+      swap_due = (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
       if (swap_due) begin
         swap_good                      = good_valid_d && (good_tag_d == swap_line);
         queue_d[swap_idx].swap_pending = 1'b0;
@@ -384,8 +396,10 @@ module nbf_line_ctrl
             tf_cancel_d     = 1'b1;
           end
         end
-        if (fetch_ptr_d == swap_ptr_q) begin
-          fetch_ptr_d = swap_ptr_q + 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          if (fetch_next[k] == swap_ptr_q) begin
+            fetch_next[k] = swap_ptr_q + 1'b1;
+          end
         end
         swap_ptr_d = swap_ptr_q + 1'b1;
       end
@@ -420,8 +434,10 @@ module nbf_line_ctrl
             if (swap_ptr_d == tail_q) begin
               swap_ptr_d = push_ptr;
             end
-            if (fetch_ptr_d == tail_q) begin
-              fetch_ptr_d = push_ptr;
+            for (int k = 0; k < 2; k++) begin
+              if (fetch_next[k] == tail_q) begin
+                fetch_next[k] = push_ptr;
+              end
             end
           end else begin
             queue_d[cut_idx].status.flags.empty           = 1'b1;
@@ -433,8 +449,10 @@ module nbf_line_ctrl
             queue_d[cut_idx].swap_pending                 = 1'b0;
             queue_d[cut_idx].table_open                   = 1'b0;
             queue_d[cut_idx].done                         = 1'b1;
-            if (fetch_ptr_d == last_trig_ptr_q) begin
-              fetch_ptr_d = last_trig_ptr_q + 1'b1;
+            for (int k = 0; k < 2; k++) begin
+              if (fetch_next[k] == last_trig_ptr_q) begin
+                fetch_next[k] = last_trig_ptr_q + 1'b1;
+              end
             end
           end
         end
@@ -470,8 +488,10 @@ module nbf_line_ctrl
         new_entry.table_open = push_open;
         queue_d[push_ptr[QueueIdxW-1:0]] = new_entry;
         tail_d = push_ptr + 1'b1;
-        if (!push_open && (fetch_ptr_d == push_ptr)) begin
-          fetch_ptr_d = push_ptr + 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          if (!push_open && (fetch_next[k] == push_ptr)) begin
+            fetch_next[k] = push_ptr + 1'b1;
+          end
         end
         for (int i = 0; i < PendDepth - 1; i++) begin
           pend_d[i] = pend_d[i+1];
@@ -483,7 +503,7 @@ module nbf_line_ctrl
         // Retirement of the oldest untriggered line
         pend_head = pend_d[0];
         if (pend_head.valid) begin
-          if (!pend_head.decided && fetch_running_d && (fetch_ptr_d == tail_q)) begin
+          if (!pend_head.decided && fetch_running_d && (fetch_next[0] == tail_q)) begin
             fetch_running_d = 1'b0;
             tf_cancel_d     = 1'b1;
           end
@@ -516,8 +536,10 @@ module nbf_line_ctrl
           new_entry.done                         = 1'b1;
           queue_d[tail_idx]                      = new_entry;
           tail_d                                 = tail_q + 1'b1;
-          if (fetch_ptr_d == tail_q) begin
-            fetch_ptr_d = tail_q + 1'b1;
+          for (int k = 0; k < 2; k++) begin
+            if (fetch_next[k] == tail_q) begin
+              fetch_next[k] = tail_q + 1'b1;
+            end
           end
         end
         for (int i = 0; i < PendDepth - 1; i++) begin
@@ -559,10 +581,19 @@ module nbf_line_ctrl
       if ((swap_ptr_d == swap_ptr_q) && (swap_ptr_q != tail_q) && !swap_pending) begin
         swap_ptr_d = swap_ptr_q + 1'b1;
       end
-      if ((fetch_ptr_d == fetch_ptr_q) && (fetch_ptr_q != tail_q) &&
-          !queue_q[fetch_idx].table_open) begin
-        fetch_ptr_d = fetch_ptr_q + 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if ((fetch_next[k] == fetch_ptr_q) && (fetch_ptr_q != tail_q) &&
+            !queue_q[fetch_idx].table_open) begin
+          fetch_next[k] = fetch_ptr_q + 1'b1;
+        end
       end
+    end
+    fetch_ptr_d = result_step ? fetch_next[1] : fetch_next[0];
+  end
+
+  always_comb begin
+    for (int i = 0; i < LineQueueDepth; i++) begin
+      swap_ready_d[i] = queue_q[i].swap_pending && ((period_i - queue_q[i].w0) >= SwapLead);
     end
   end
 
@@ -620,6 +651,7 @@ module nbf_line_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q          <= '0;
+      swap_ready_q      <= '0;
       cut_q             <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
@@ -642,6 +674,7 @@ module nbf_line_ctrl
       tf_cancel_q       <= 1'b0;
     end else begin
       period_q          <= period_i;
+      swap_ready_q      <= swap_ready_d;
       cut_q             <= cut_d;
       queue_q           <= queue_d;
       head_q            <= head_d;
@@ -796,6 +829,9 @@ module nbf_line_ctrl
 `endif
 
   `NBF_ASSERT(PeriodHeldAtTick, !(phase_i && locked_i) || (period_q == period_i))
+  `NBF_ASSERT(SwapReadyAtTick,
+              !(phase_i && (swap_ptr_q != tail_q)) ||
+              (swap_ready_q[swap_idx] == (swap_pending && ((period_q - swap_w0) >= SwapLead))))
   `NBF_ASSERT(CutHeldAtTick, !(phase_i && locked_i && last_trig_valid_q) || (cut_q == cut_d))
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
