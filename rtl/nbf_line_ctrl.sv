@@ -232,8 +232,10 @@ module nbf_line_ctrl
   logic [WidxW-1:0] swap_w0;
   logic swap_pending;
   logic [LineW-1:0] cut_line;
-  logic [WidxW-1:0] cut_w0;
-  logic [LenW-1:0] cut_length;
+  // Copies of the newest triggered line's w0 and length, written at its push, keep the
+  // queue mux out of the cut arithmetic
+  logic [WidxW-1:0] cut_w0_q;
+  logic [LenW-1:0] cut_length_q;
   logic cut_folded;
   logic cut_done;
   entry_t new_entry;
@@ -260,8 +262,6 @@ module nbf_line_ctrl
   assign swap_w0 = queue_q[swap_idx].w0;
   assign swap_pending = queue_q[swap_idx].swap_pending;
   assign cut_line = queue_q[cut_idx].line_no;
-  assign cut_w0 = queue_q[cut_idx].w0;
-  assign cut_length = queue_q[cut_idx].cfg.length;
   assign cut_done = queue_q[cut_idx].done;
 
   // The newest line has no runs until a retirement or a later empty line joins it
@@ -601,8 +601,8 @@ module nbf_line_ctrl
   // The newest triggered line and its w0 only change at a tick, and the ingest holds period_i
   // through the sample period, so the cut is worked out in phase 0 and registered for the tick.
   always_comb begin
-    since_trigger = period_i - cut_w0;
-    cut_limit     = (LenW + 2)'(cut_length) + (LenW + 2)'(Gap);
+    since_trigger = period_i - cut_w0_q;
+    cut_limit     = (LenW + 2)'(cut_length_q) + (LenW + 2)'(Gap);
     cut_d.early   = (LenW + 2)'(since_trigger) < cut_limit;
     cut_d.empty   = since_trigger <= WidxW'(Gap);
     cut_d.length  = LenW'(since_trigger - WidxW'(Gap));
@@ -652,6 +652,8 @@ module nbf_line_ctrl
     if (!rst_ni) begin
       period_q          <= '0;
       swap_ready_q      <= '0;
+      cut_w0_q          <= '0;
+      cut_length_q      <= '0;
       cut_q             <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
@@ -675,6 +677,10 @@ module nbf_line_ctrl
     end else begin
       period_q          <= period_i;
       swap_ready_q      <= swap_ready_d;
+      if (phase_i && trig_event) begin
+        cut_w0_q     <= period_q;
+        cut_length_q <= new_entry.cfg.length;
+      end
       cut_q             <= cut_d;
       queue_q           <= queue_d;
       head_q            <= head_d;
@@ -832,6 +838,9 @@ module nbf_line_ctrl
   `NBF_ASSERT(SwapReadyAtTick,
               !(phase_i && (swap_ptr_q != tail_q)) ||
               (swap_ready_q[swap_idx] == (swap_pending && ((period_q - swap_w0) >= SwapLead))))
+  `NBF_ASSERT(CutCopyMatches,
+              !last_trig_valid_q ||
+              ((cut_w0_q == queue_q[cut_idx].w0) && (cut_length_q == queue_q[cut_idx].cfg.length)))
   `NBF_ASSERT(CutHeldAtTick, !(phase_i && locked_i && last_trig_valid_q) || (cut_q == cut_d))
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
