@@ -113,47 +113,67 @@ without them.
 Results
 -------
 
-Both builds ran on commit ``b768dc6``.
+The reduced build ran on commit ``810b5cd`` and again on ``b768dc6``, the
+product build on ``b768dc6`` only.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - NCH = 16, NBEAM = 2
-     - NCH = 64, NBEAM = 4
+     - NCH = 16, NBEAM = 2, ``810b5cd``
+     - NCH = 16, NBEAM = 2, ``b768dc6``
+     - NCH = 64, NBEAM = 4, ``b768dc6``
    * - Command
+     - ``make synth NBF_NCH=16 NBF_NBEAM=2``
      - ``make synth NBF_NCH=16 NBF_NBEAM=2``
      - ``make synth``
    * - Wall time of the command, synthesis and timing
+     - 33 min
      - 26 min
      - 115 min
    * - Synthesis run time
+     - 743 s
      - 732 s
      - 1,183 s
    * - Standard cells as synthesized
+     - 396,672 (119,659 buffers)
      - 395,876 (119,109 buffers)
      - 2,150,463 (393,790 buffers)
    * - Standard cell area as synthesized
+     - 5,361,189 um2
      - 5,440,302 um2
      - 29,291,583 um2
    * - SRAM macros and their area
      - 24, 2,231,683 um2
+     - 24, 2,231,683 um2
      - 80, 9,018,077 um2
    * - Standard cells and area after fanout repair
+     - 316,077 and 5,011,915 um2
      - 315,595 and 4,992,421 um2
      - 1,987,885 and 29,233,446 um2
    * - Setup WNS, slow 1p08V 125C
+     - +2.366 ns
      - +1.179 ns
      - +1.151 ns
    * - Setup TNS and failing endpoints
      - 0 ns and 0
      - 0 ns and 0
+     - 0 ns and 0
    * - Setup WNS of the raw netlist
+     - -339.5 ns
      - -344.6 ns
      - -937.1 ns
    * - Hold WNS, fast 1p32V, before clock tree synthesis
+     - -0.503 ns (25,892 endpoints)
      - -0.503 ns (25,554 endpoints)
      - -0.503 ns (112,112 endpoints)
+
+On ``810b5cd`` the worst path of the reduced build runs from
+``m_axi_arready_i`` to ``discard_beats_q`` of the table fetch reader (24
+levels, +2.366 ns). The register groups that had less slack on ``b768dc6``
+(the APB read path, the fetch pick of line control) have been registered since
+and now have +2.5 ns or more. The runs on later commits, with the changes to
+line control described under Layout, have not been synthesized as a whole.
 
 Both builds meet setup at the slow corner at 96 MHz with more than 1.1 ns to
 spare. Timing the product netlist took about 95 minutes and 9.5 GB, most of it
@@ -163,7 +183,7 @@ worst hold paths end at the data pins of the ring macros
 0.37 ns on top of the 0.25 ns uncertainty. The flow fixes hold with buffers
 after clock tree synthesis.
 
-Registers per unit:
+Registers per unit on ``b768dc6``:
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +403,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The runs below were made on a shared machine with two or three cores each.
-Five runs reached the end of the flow, and ``make pnr-report`` prints their
+Six runs reached the end of the flow, and ``make pnr-report`` prints their
 summary lines (every unit but the register file passes):
 
 .. code-block:: text
@@ -394,6 +414,7 @@ summary lines (every unit but the register file passes):
    ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
    delay_gen       3262      0      50460      1.430      2.468     0.386     0.182     0        0  met    8743ff3
    sample_mem      9003      2     340376      0.757      4.283     0.303     0.118     0        0  met    8743ff3
+   sum             7797      0     127150      0.722      4.298     0.379     0.162     0        0  met    810b5cd
 
 For the runs that did not reach the end of the flow, the figures come from the
 flow's metrics (``logs/.../*.json``) and reports of the last stage that each
@@ -511,9 +532,11 @@ global routes.
      - ``make pnr UNIT=interp``, ``8743ff3``
    * - ``sum``
      - NCH = 2, NBEAM = 2
-     -
-     - not run
-     -
+     - 6,025 after synthesis, 7,797 at the end, 127,150 um2
+     - passes. Setup +0.722 ns slow and +4.298 ns fast, hold +0.379 ns slow
+       and +0.162 ns fast, no DRC violation after the fifth iteration of
+       detailed routing, no unrouted net. The run took 72 minutes
+     - ``make pnr UNIT=sum``, ``810b5cd``
 
 The first ``regs`` run failed on the APB read path. ``prdata_o`` was
 combinational from ``paddr_i`` through the address decode and the read mux,
@@ -615,32 +638,32 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 ``make gls JOBS=2`` passed on the netlist that ``make synth NBF_NCH=16
-NBF_NBEAM=2`` built from the RTL of commit ``b768dc6``, with the script of
-commit ``0b94c68``, on a shared machine. The whole target took 627 s, and
-Icarus and Verilator each peaked at about 3.3 GB.
+NBF_NBEAM=2`` built from the RTL of commit ``810b5cd``, on a machine running
+two layouts beside it. The whole target took 22 minutes, most of it the
+Verilator build. It had passed before on the netlist of ``b768dc6`` in 627 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Result
+     - Result on ``810b5cd``
      - Run time
    * - Reset from X, Icarus 13
      - passed, 215 checks of the control outputs with none unknown, ID
        register reads 0x4E42_4631
-     - 91 s, build and run
+     - 178 s, build and run
    * - Netlist for Verilator, Yosys
      - written
-     - 65 s
+     - 167 s
    * - Testbench build, Verilator 5.052
      - built
-     - 435 s (227 s in Verilator, 193 s of C++ with two jobs)
+     - 956 s
    * - ``clean_b2`` seed 4
      - passed, 2 lines and 768 data beats compared
-     - 22 s
+     - 29 s
    * - ``clean_b1`` seed 3
      - passed, 2 lines and 768 data beats compared
-     - 13 s
+     - 30 s
 
 To see that the gate-level scoreboard catches a netlist fault, we inverted
 one gate output by hand in a copy of the Verilator netlist (the D input of

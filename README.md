@@ -99,20 +99,24 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
 | Synthesis, product size (64 channels, 4 beams) | 1,987,885 cells after fanout repair, 29.2 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +1.151 ns at the slow corner at 96 MHz, 0 failing endpoints, 115 min for synthesis and timing | `make synth` |
-| Synthesis, reduced build (16 channels, 2 beams) | 315,595 cells after fanout repair, 4.99 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +1.179 ns at the slow corner at 96 MHz | `make synth NBF_NCH=16 NBF_NBEAM=2` |
-| Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631; scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match | `make gls` |
+| Synthesis, reduced build (16 channels, 2 beams) | 316,077 cells after fanout repair, 5.01 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.366 ns at the slow corner at 96 MHz, 0 failing endpoints, 33 min for synthesis and timing, on commit `810b5cd` | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `810b5cd` | `make gls` |
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,762 cells, every net routed, no DRC violation, setup +2.941 ns (slow) and +5.170 ns (fast), hold +0.392 ns (slow) and +0.176 ns (fast), on commit `c47dd3c` | `make pnr UNIT=ingest` |
 | Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
 | Layout, delay generator (2 channels, 2 beams) | 3,262 cells, every net routed, no DRC violation, setup +1.430 ns (slow) and +2.468 ns (fast), hold +0.386 ns (slow) and +0.182 ns (fast), on commit `8743ff3` | `make pnr UNIT=delay_gen` |
+| Layout, summation (2 channels, 2 beams) | 7,797 cells, every net routed, no DRC violation, setup +0.722 ns (slow) and +4.298 ns (fast), hold +0.379 ns (slow) and +0.162 ns (fast), on commit `810b5cd` | `make pnr UNIT=sum` |
 | Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,003 cells, every net routed, no DRC violation, setup +0.757 ns (slow) and +4.283 ns (fast), hold +0.303 ns (slow) and +0.118 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 2.85 mV, on commit `8743ff3` | `make pnr UNIT=sample_mem` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
-beam at a bound of 3/16 sample. The accuracy and delay figures were measured
-before this release's RTL changes and were not run again. Both synthesis runs
-and the gate-level check ran on commit `b768dc6`, before the watchdog, frame
-length, stream output input and APB read changes.
+beam at a bound of 3/16 sample. The accuracy and delay figures, the reduced
+synthesis and the gate-level check were measured again on commit `810b5cd`,
+with the same accuracy and delay figures as before. The product-size synthesis
+ran on commit `b768dc6`, before the watchdog, frame length, stream output
+input, APB read and line control changes. None of these targets has run on
+the line control changes made after `810b5cd`, which the top-level tests
+cover.
 
 ## Known issues
 
