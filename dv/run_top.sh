@@ -28,6 +28,7 @@ run_one() {
     esac
   done
   local log="$out/logs/${name}_${seed}.log"
+  [[ $cfg == full ]] || log="$out/logs/${name}_${seed}_${cfg}.log"
   if [[ -n ${COVERAGE_DIR:-} ]]; then
     args+=("+verilator+coverage+file+$COVERAGE_DIR/${cfg}_${name}_${seed}.dat")
   fi
