@@ -422,7 +422,7 @@ unbounded proof by induction, so its depth is only the induction length.
        The write index counts as the ingest makes it, and the lock drops
        only while the block is disabled and idle.
      - undecided: the induction (depth 1) did not finish within the 30
-       minutes that ``make formal`` allows, with bitwuzla or with yices
+       minutes that ``make formal`` allows
 
 ``line_records`` leaves the write index and line timing free, so on its own
 the queue could fill up there, and it needs the bound as an assumption.
@@ -432,7 +432,8 @@ not been decided yet. Until it is, the bound and the record time rest on the
 derivation above, on ``queue_worst`` and on the two assertions, which run in
 every simulation. Earlier runs of the harness with fewer invariants ended in
 induction counterexamples within minutes, each an unreachable state that the
-invariants now exclude.
+invariants now exclude. Checked one at a time, the invariants that stay open
+are the age and position bounds, which name every queue slot.
 
 The harness states where each queued line is in its life, as a function of
 its age ``period - w0`` and its length. A line waits for its swap up to age
@@ -449,6 +450,14 @@ they leave. A line's record leaves line control in the token of the period
 after its entry leaves, which gives the bound in the interface
 specification. Lines made empty or retired go out with the entry before
 them, so the same ages cover them.
+
+Line control registers its fetch pick, the write index of the tick and the
+cut of the newest line, so the harness also states that each of them equals
+what line control would work out from the state at the cycle it is used. A
+valid pick matches the pick logic for the current queue or frame, and the
+write index and the cut in phase 1 match the current period and newest line.
+Without them, the induction step fails at the length bound of the pending
+descriptors, which a fetch start copies from the pick.
 
 The datapath that carries the tokens from line control to the stream output
 is not part of any proof. The scoreboard checks the end-of-line beat at the

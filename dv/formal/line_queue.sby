@@ -6,14 +6,15 @@
 # disabled and idle. Whether a swap finds its table good, and the channel flags of the window
 # unit, are cut and left free, which only widens what is checked and leaves the table fetch out
 # of the proof. Unbounded proof by induction with the helper invariants of
-# nbf_line_queue_check. The base case passes within seconds. The induction step is undecided:
-# bitwuzla ran for about 28 minutes until the 30-minute limit of run.sh (about 26 minutes
-# without the swap verdict cut), and yices ran beside it for as long without an answer.
-# Checked one assertion at a time, with all the others assumed in the cycle before, 33 of the
-# 47 assertions close within two minutes each and none gives a counterexample. The other 14
-# are the age and position bounds, which name every queue slot, and the stages swap, run and
-# close of line timing. Checked for a single slot, each of these closes within four minutes,
-# but all of them together for a single slot were still open after 15 minutes.
+# nbf_line_queue_check, which also tie the registered fetch pick, write index and cut of line
+# control to the state they were taken from. The base case passes within seconds. The
+# induction step is undecided, since bitwuzla was still running after 28 minutes when the
+# 30-minute limit of run.sh stopped it. abc pdr proved 2 of the 705 assertion outputs in 10
+# minutes and was stopped. Checked one assertion at a time, with all 51 assumed in the cycle
+# before, 42 close within 150 seconds each and none gives a counterexample. The other nine
+# are the age and position bounds, which name every queue slot: the ages against the runs, of
+# a pending line and of a done line, the queue position, the two neighbour spacings and the
+# record age bounds. The record age bound alone was still open after 10 minutes.
 [options]
 mode prove
 depth 1

@@ -152,6 +152,21 @@ module nbf_line_queue_check
     end
   end
 
+  // Registered fetch pick, tick period and cut inside line control
+  logic pick_valid;
+  logic pick_untriggered;
+  line_cfg_t pick_cfg;
+  logic pick_current;
+  logic [WidxW-1:0] tick_period;
+  logic cut_current;
+
+  assign pick_valid       = u_line_ctrl.pick_q.valid;
+  assign pick_untriggered = u_line_ctrl.pick_q.untriggered;
+  assign pick_cfg         = u_line_ctrl.pick_q.cfg;
+  assign pick_current     = u_line_ctrl.pick_q == u_line_ctrl.pick_now;
+  assign tick_period      = u_line_ctrl.period_q;
+  assign cut_current      = u_line_ctrl.cut_q == u_line_ctrl.cut_d;
+
   // Queue view
   logic [QueuePtrW-1:0] count;
   logic [QueueIdxW-1:0] head_slot;
@@ -391,6 +406,22 @@ module nbf_line_queue_check
         if (u_line_ctrl.pend_q[i].valid) begin
           assert ((u_line_ctrl.pend_q[i].cfg.length != '0) &&
                   (u_line_ctrl.pend_q[i].cfg.length <= LenW'(MaxLen)));
+        end
+      end
+
+      // The tick uses the write index and the cut registered in phase 0
+      if (locked_q && phase_q) begin
+        assert (tick_period == period_q);
+        assert (cut_current);
+      end
+
+      // A valid pick is what the pick logic gives for the state now, so a descriptor that an
+      // untriggered fetch start writes has the frame's legal length
+      if (pick_valid) begin
+        assert (pick_current);
+        if (pick_untriggered) begin
+          assert (u_line_ctrl.u_trigger.frame_active_q &&
+                  (pick_cfg == u_line_ctrl.u_trigger.frame_q.cfg));
         end
       end
 

@@ -92,7 +92,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4): 8,524 lines, 1.68 million beats compared, 186 truncated lines, 56 merged runs, all pass with no hang. Three seeds run in `make test` | `dv/run_top.sh` on `dv/tests/soak_seeds.txt`, which `make soak` now runs, on the tree before the fetch pick of line control was registered |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of `rtl/` | 99.5 % of lines (372 of 374) and 98.8 % of branches (654 of 662) over the 83 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
-| Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict (its induction step fails at a bound that needs a helper invariant for the registered fetch pick) and is listed in `dv/formal/known_failures.txt` | `make formal` |
+| Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) is undecided after 30 minutes and listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
@@ -121,7 +121,7 @@ length, stream output input and APB read changes.
 | Layout | Five of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator and the sample memory pass, the last with its two 2P macros and their power grid. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control (36,959 cells after synthesis) showed -0.909 ns of setup slack after placement in its first run, which was stopped in clock tree synthesis. Its fetch pick is now registered (+0.19 ns at 24 levels after floorplan, `syn/pnr.sh line_ctrl floorplan`), and a second run was stopped in synthesis because it could not finish in the time left. The first table fetch run failed global routing with congestion next to the macros. The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) had +0.275 ns of setup and +0.201 ns of hold slack after global routing, and its detailed routing was at 60 % of the first iteration with 13,341 violations after 31 minutes when the run was stopped. The second table fetch run, placed at a density of 0.40, was stopped in global routing. The summation has not been run. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step did not finish within the 30 minutes that `make formal` allows. Since the fetch pick, the cut and the tick's write index of line control are registered, the induction step fails in about 5 minutes at the length bound of the pending descriptors (`.ci/run` on `0add5a6`), because the harness has no helper invariant for the registered pick yet. Checked one assertion at a time, 33 of its 47 assertions closed before that change and none gave a counterexample. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
+| Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
 | Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
 | Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
