@@ -33,6 +33,9 @@ Units
    * - ``nbf_sum``
      - two 64-input trees, active and included counts, reciprocal table, gain,
        output shift, rounding and saturation
+   * - ``nbf_token_delay``
+     - line control token carried along the interpolator and summation
+       latency, in ``nbf_interp`` and ``nbf_sum``
    * - ``nbf_line_ctrl``
      - line queue, swap decisions, table fetch schedule
    * - ``nbf_line_trigger``

@@ -15,6 +15,7 @@ rtl/nbf_table_fetch.sv
 rtl/nbf_delay_lane.sv
 rtl/nbf_delay_beam.sv
 rtl/nbf_delay_gen.sv
+rtl/nbf_token_delay.sv
 rtl/nbf_interp_engine.sv
 rtl/nbf_interp.sv
 rtl/nbf_sum_tree.sv

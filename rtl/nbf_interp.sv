@@ -48,7 +48,6 @@ module nbf_interp
 );
 
   localparam int unsigned EngineLatency = 6;
-  localparam int unsigned TokenStages = EngineLatency / 2;
   localparam int unsigned TapsW = NumTaps * SampleW;
 
   // Period slots
@@ -99,37 +98,17 @@ module nbf_interp
   assign eng_sel_o   = sel_q[EngineLatency-1];
 
   // Token delay
-  // Tokens come at most once per period, so each register of the chain moves
-  // its token on every second cycle and three registers cover six cycles.
-  logic   strobe_q[EngineLatency];
-  token_t token_q [  TokenStages];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < EngineLatency; stage++) begin
-        strobe_q[stage] <= 1'b0;
-      end
-      for (int stage = 0; stage < TokenStages; stage++) begin
-        token_q[stage] <= '0;
-      end
-    end else begin
-      strobe_q[0] <= period_start;
-      for (int stage = 1; stage < EngineLatency; stage++) begin
-        strobe_q[stage] <= strobe_q[stage-1];
-      end
-      if (period_start) begin
-        token_q[0] <= tok_i;
-      end
-      for (int stage = 1; stage < TokenStages; stage++) begin
-        if (strobe_q[2*stage-1]) begin
-          token_q[stage] <= token_q[stage-1];
-        end
-      end
-    end
-  end
-
-  assign tok_valid_o = strobe_q[EngineLatency-1];
-  assign tok_o       = token_q[TokenStages-1];
+  nbf_token_delay #(
+      .LATENCY     (EngineLatency),
+      .token_type_t(token_t)
+  ) u_token_delay (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .strobe_i(period_start),
+      .tok_i   (tok_i),
+      .strobe_o(tok_valid_o),
+      .tok_o   (tok_o)
+  );
 
   // Aperture and beams in use
   // A channel below FIRST wraps to an offset far above any width.

@@ -35,7 +35,6 @@ module nbf_sum
   localparam int unsigned FlagStages = GainLatency - 1;
   localparam int unsigned CtrlDepth = TreeLatency + GainLatency;
   localparam int unsigned Latency = CtrlDepth + 2;
-  localparam int unsigned TokenStages = (Latency + 1) / 2;
 
   localparam int unsigned SumW = ContribW + Levels;
   localparam int unsigned CountTreeW = 2 + Levels;
@@ -346,37 +345,17 @@ module nbf_sum
   assign beat_noch_o  = beat_noch_q;
 
   // Token delay
-  // Tokens come at most once every two cycles, so each register of the chain
-  // moves its token on every second cycle.
-  logic strobe_q[Latency];
-  token_t token_q[TokenStages];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < Latency; stage++) begin
-        strobe_q[stage] <= 1'b0;
-      end
-      for (int stage = 0; stage < TokenStages; stage++) begin
-        token_q[stage] <= '0;
-      end
-    end else begin
-      strobe_q[0] <= tok_valid_i;
-      for (int stage = 1; stage < Latency; stage++) begin
-        strobe_q[stage] <= strobe_q[stage-1];
-      end
-      if (tok_valid_i) begin
-        token_q[0] <= tok_i;
-      end
-      for (int stage = 1; stage < TokenStages; stage++) begin
-        if (strobe_q[2*stage-1]) begin
-          token_q[stage] <= token_q[stage-1];
-        end
-      end
-    end
-  end
-
-  assign tok_valid_o = strobe_q[Latency-1];
-  assign tok_o       = token_q[TokenStages-1];
+  nbf_token_delay #(
+      .LATENCY     (Latency),
+      .token_type_t(token_t)
+  ) u_token_delay (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .strobe_i(tok_valid_i),
+      .tok_i   (tok_i),
+      .strobe_o(tok_valid_o),
+      .tok_o   (tok_o)
+  );
 
   // Assertions
   // The disable clause samples rst_ni, which lint reports as a mixed
