@@ -37,7 +37,10 @@ Units
      - line control token carried along the interpolator and summation
        latency, in ``nbf_interp`` and ``nbf_sum``
    * - ``nbf_line_ctrl``
-     - line queue, swap decisions, table fetch schedule
+     - line queue, cuts, swap decisions
+   * - ``nbf_line_fetch``
+     - table fetch schedule: pick, start, cancel, results, descriptors of
+       untriggered lines, good table until its swap
    * - ``nbf_line_trigger``
      - frame, table index, triggers, watchdog, line numbers
    * - ``nbf_line_records``
@@ -239,12 +242,22 @@ leave and the queue would fill. A commit therefore clamps the frame length to
 Fetch schedule
 --------------
 
-Line control starts one table fetch at a time. It fetches for the oldest
-queued line whose table is still open or, when there is none, for the next
-untriggered line of the frame. An untriggered line whose fetch has started
-keeps its descriptor in one of four pending slots until its trigger, its
-retirement or a commit or stop, and the tag of a new untriggered fetch is the
-next line number plus the number of slots in use.
+``nbf_line_fetch`` schedules the table fetches of line control and starts one
+at a time. It fetches for the oldest queued line whose table is still open or,
+when there is none, for the next untriggered line of the frame. An
+untriggered line whose fetch has started keeps its descriptor in one of four
+pending slots until its trigger, its retirement or a commit or stop, and the
+tag of a new untriggered fetch is the next line number plus the number of
+slots in use.
+
+Line control shows the fetch schedule the queue entry at the fetch pointer
+and the events of the cycle: swap, trigger, empty line, retirement,
+activation, commit and stop. It gets back whether the swapping line's table
+is good, the oldest pending descriptor for a new entry, whether a trigger
+cancels a fetch that cannot finish in time, and which result belongs to the
+queued line at the fetch pointer. A retirement cancels the running fetch of an
+untriggered line only while the fetch pointer is at the tail after any swap
+in the same cycle, so line control works out that pointer as well.
 
 The next table is picked from the registered state one cycle before its start
 and held in ``pick_q``, so the start decision only gates registered values

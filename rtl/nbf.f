@@ -24,6 +24,7 @@ rtl/nbf_line_trigger.sv
 rtl/nbf_line_records.sv
 rtl/nbf_line_timing.sv
 rtl/nbf_line_window.sv
+rtl/nbf_line_fetch.sv
 rtl/nbf_line_ctrl.sv
 rtl/nbf_stream_out.sv
 rtl/nbf_regs.sv

@@ -4,9 +4,9 @@
 // in trigger order. Retired and empty lines are folded into the runs of the
 // entry before them, so only non-empty lines need entries of their own. We swap
 // each non-empty line at w0 + LAG - GAP, and after its window has closed we
-// fold the channel masks into its flags and hand it to the records. One table
-// is fetched at a time, always for the oldest line whose table is still open,
-// and results are matched to lines by tag.
+// fold the channel masks into its flags and hand it to the records. The fetch
+// schedule in nbf_line_fetch fetches one table at a time, always for the
+// oldest line whose table is still open, and matches results to lines by tag.
 module nbf_line_ctrl
   import nbf_pkg::*;
 #(
@@ -67,21 +67,16 @@ module nbf_line_ctrl
 
   localparam int unsigned QueueIdxW = $clog2(LineQueueDepth);
   localparam int unsigned QueuePtrW = QueueIdxW + 1;
-  localparam int unsigned AddrLsb = 3;
   localparam int unsigned RepW = 15;
   localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
   localparam logic [RepW-1:0] RepMax = '1;
-  // Each rejected table of an untriggered line holds a descriptor until its trigger, so the
-  // fetch can run at most this many lines ahead and then waits for a trigger or retirement
-  localparam int unsigned PendDepth = 4;
-  localparam int unsigned PendCountW = $clog2(PendDepth + 1);
   // A non-empty line leaves at most LAG - GAP + 2 periods after the next trigger, and those
   // triggers are at least GAP + 1 periods apart, so at most this many entries are ever in use
   localparam int unsigned QueueBound = 2 + (Lag - Gap + 2) / (Gap + 1);
 
   typedef logic [QueuePtrW-1:0] queue_ptr_t;
   typedef logic [QueueIdxW-1:0] queue_idx_t;
-  typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
+  typedef logic [AxiAddrW-1:3] table_addr_t;
 
   // Table flags of a retired line whose table was rejected before the retirement
   typedef struct packed {
@@ -109,27 +104,6 @@ module nbf_line_ctrl
     logic table_open;
     logic done;
   } entry_t;
-
-  // Untriggered line whose fetch has started, oldest first
-  typedef struct packed {
-    logic valid;
-    logic decided;
-    logic err_crc;
-    logic err_axi;
-    logic err_format;
-    line_cfg_t cfg;
-    table_addr_t addr;
-  } pending_t;
-
-  // Next table to fetch, picked in the cycle before its start
-  typedef struct packed {
-    logic valid;
-    logic untriggered;
-    logic [PendCountW-1:0] slot;
-    logic [LineW-1:0] tag;
-    line_cfg_t cfg;
-    table_addr_t addr;
-  } pick_t;
 
   // Frame, triggers and watchdog
   logic frame_active;
@@ -178,25 +152,10 @@ module nbf_line_ctrl
   logic [LineW-1:0] next_line;
 
   // Table fetch
-  pending_t pend_q[PendDepth];
-  pending_t pend_d[PendDepth];
   pending_t pend_head;
-  logic [PendCountW-1:0] pend_count;
-  logic pend_full;
-  logic pend_good;
-  pick_t pick_now;
-  pick_t pick_q, pick_d;
-  logic pick_stale;
-  logic fetch_running_q, fetch_running_d;
-  logic [LineW-1:0] fetch_tag_q, fetch_tag_d;
-  logic [1:0] fetch_age_q, fetch_age_d;
-  logic good_valid_q, good_valid_d;
-  logic [LineW-1:0] good_tag_q, good_tag_d;
-  logic tf_start_q, tf_start_d;
-  logic [AxiAddrW-1:0] tf_addr_q, tf_addr_d;
-  line_cfg_t tf_cfg_q, tf_cfg_d;
-  logic [LineW-1:0] tf_tag_q, tf_tag_d;
-  logic tf_cancel_q, tf_cancel_d;
+  logic fetch_take;
+  logic fetch_running;
+  queue_ptr_t retire_fetch_ptr;
 
   // Records
   logic head_ready;
@@ -272,13 +231,15 @@ module nbf_line_ctrl
                         (queue_q[tail_last_idx].status.missing_run != RepMax);
   assign retire_room = retire_merge || (queue_count < QueuePtrW'(LineQueueDepth));
 
-  always_comb begin
-    pend_count = '0;
-    for (int i = 0; i < PendDepth; i++) begin
-      pend_count += PendCountW'(pend_q[i].valid);
-    end
-  end
-  assign pend_full = pend_q[PendDepth-1].valid;
+  // Events that the fetch schedule reads as well
+  assign swap_due = phase_i && (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
+  assign line_empty = phase_i && trig_event && last_trig_valid_q && !cut_done && cut_q.early &&
+                      cut_q.empty;
+
+  // A retirement cancels an untriggered fetch only while the fetch pointer, after a swap in the
+  // same cycle, is at the tail
+  assign retire_fetch_ptr = (swap_due && (fetch_ptr_q == swap_ptr_q)) ? swap_ptr_q + 1'b1 :
+                                                                        fetch_ptr_q;
 
   always_comb begin
     table_take        = 1'b0;
@@ -290,25 +251,8 @@ module nbf_line_ctrl
     result_step       = 1'b0;
     last_trig_valid_d = last_trig_valid_q;
     last_trig_ptr_d   = last_trig_ptr_q;
-    pend_d            = pend_q;
-    pend_head         = '0;
-    pend_good         = 1'b0;
-    fetch_running_d   = fetch_running_q;
-    fetch_tag_d       = fetch_tag_q;
-    fetch_age_d       = fetch_age_q;
-    good_valid_d      = good_valid_q;
-    good_tag_d        = good_tag_q;
-    tf_start_d        = 1'b0;
-    tf_addr_d         = tf_addr_q;
-    tf_cfg_d          = tf_cfg_q;
-    tf_tag_d          = tf_tag_q;
-    tf_cancel_d       = 1'b0;
-    swap_due          = 1'b0;
-    swap_good         = 1'b0;
-    line_empty        = 1'b0;
     empty_merge       = 1'b0;
     push_open         = 1'b0;
-    early_cancel      = 1'b0;
     retire_errors     = '0;
     push_ptr          = tail_q;
     new_entry         = '0;
@@ -332,69 +276,24 @@ module nbf_line_ctrl
       head_d = head_q + 1'b1;
     end
 
-    // Fetch result
-    result_match = tf_result_valid_i && fetch_running_q && (tf_result_i.tag == fetch_tag_q);
-    if (result_match) begin
-      fetch_running_d = 1'b0;
-      if (tf_result_i.good) begin
-        good_valid_d = 1'b1;
-        good_tag_d   = tf_result_i.tag;
-      end
-      if (fetch_ptr_q == tail_q) begin
-        for (int i = 0; i < PendDepth; i++) begin
-          if (pend_q[i].valid && !pend_q[i].decided) begin
-            pend_d[i].decided    = 1'b1;
-            pend_d[i].err_crc    = tf_result_i.err_crc;
-            pend_d[i].err_axi    = tf_result_i.err_axi;
-            pend_d[i].err_format = tf_result_i.err_format;
-          end
-        end
-      end else begin
-        queue_d[fetch_idx].table_open                = 1'b0;
-        queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
-        queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
-        queue_d[fetch_idx].status.flags.table_format = tf_result_i.err_format;
-        result_step                                  = 1'b1;
-      end
-    end
-
-    // Commit and stop drop the tables of the untriggered lines
-    if (commit_i || stop_i) begin
-      if (fetch_running_d && (fetch_next[0] == tail_q)) begin
-        fetch_running_d = 1'b0;
-        tf_cancel_d     = 1'b1;
-      end
-      for (int i = 0; i < PendDepth; i++) begin
-        pend_good |= pend_d[i].valid && pend_d[i].decided &&
-                     !(pend_d[i].err_crc || pend_d[i].err_axi || pend_d[i].err_format);
-      end
-      if (pend_good) begin
-        good_valid_d = 1'b0;
-      end
-      pend_d = '{default: '0};
+    // Fetch result of a queued line
+    if (result_match && (fetch_ptr_q != tail_q)) begin
+      queue_d[fetch_idx].table_open                = 1'b0;
+      queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
+      queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
+      queue_d[fetch_idx].status.flags.table_format = tf_result_i.err_format;
+      result_step                                  = 1'b1;
     end
 
     if (phase_i) begin
-      // Table activated at the end of the swap period
-      if (lt_o.activate) begin
-        good_valid_d = 1'b0;
-      end
-
       // Swap of the oldest unswapped line in the next period
-      swap_due = (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
       if (swap_due) begin
-        swap_good                      = good_valid_d && (good_tag_d == swap_line);
         queue_d[swap_idx].swap_pending = 1'b0;
         queue_d[swap_idx].table_open   = 1'b0;
-        if (!swap_good) begin
-          if (!(queue_d[swap_idx].status.flags.table_crc || queue_d[swap_idx].status.flags.table_axi ||
-                queue_d[swap_idx].status.flags.table_format)) begin
-            queue_d[swap_idx].status.flags.table_not_ready = 1'b1;
-          end
-          if (fetch_running_d && (fetch_tag_q == swap_line)) begin
-            fetch_running_d = 1'b0;
-            tf_cancel_d     = 1'b1;
-          end
+        if (!swap_good && !(queue_d[swap_idx].status.flags.table_crc ||
+                            queue_d[swap_idx].status.flags.table_axi ||
+                            queue_d[swap_idx].status.flags.table_format)) begin
+          queue_d[swap_idx].status.flags.table_not_ready = 1'b1;
         end
         for (int k = 0; k < 2; k++) begin
           if (fetch_next[k] == swap_ptr_q) begin
@@ -407,24 +306,13 @@ module nbf_line_ctrl
       // Trigger
       if (trig_event) begin
         // Cut the newest triggered line
-        if (last_trig_valid_q && !cut_done && cut_q.early) begin
-          if (cut_q.empty) begin
-            line_empty = 1'b1;
-          end else begin
-            queue_d[cut_idx].cfg.length = cut_q.length;
-            queue_d[cut_idx].cut        = 1'b1;
-          end
+        if (last_trig_valid_q && !cut_done && cut_q.early && !cut_q.empty) begin
+          queue_d[cut_idx].cfg.length = cut_q.length;
+          queue_d[cut_idx].cut        = 1'b1;
         end
 
-        // An empty line gives up its table and joins the entry before it
+        // An empty line joins the entry before it
         if (line_empty) begin
-          if (fetch_running_d && (fetch_tag_q == cut_line)) begin
-            fetch_running_d = 1'b0;
-            tf_cancel_d     = 1'b1;
-          end
-          if (good_valid_d && (good_tag_d == cut_line)) begin
-            good_valid_d = 1'b0;
-          end
           empty_merge = (last_trig_ptr_q == tail_q - 1'b1) && !cut_folded &&
                         (queue_count >= QueuePtrW'(2)) &&
                         (queue_q[tail_prev_idx].status.empty_run != RepMax);
@@ -458,7 +346,6 @@ module nbf_line_ctrl
         end
 
         // New line from the oldest pending descriptor, or from the frame
-        pend_head              = pend_d[0];
         new_entry.line_no      = next_line;
         new_entry.w0           = period_q;
         new_entry.swap_pending = 1'b1;
@@ -477,13 +364,8 @@ module nbf_line_ctrl
         end
 
         // Too little time left before the swap to finish the fetch
-        early_cancel = pend_head.valid && !pend_head.decided && fetch_running_d &&
-                       (fetch_age_q == 2'd3) && tf_hdr_seen_i &&
-                       (tf_remaining_i > WordsW'(CancelWords));
         if (early_cancel) begin
-          fetch_running_d = 1'b0;
-          tf_cancel_d     = 1'b1;
-          push_open       = 1'b0;
+          push_open = 1'b0;
         end
         new_entry.table_open = push_open;
         queue_d[push_ptr[QueueIdxW-1:0]] = new_entry;
@@ -493,24 +375,11 @@ module nbf_line_ctrl
             fetch_next[k] = push_ptr + 1'b1;
           end
         end
-        for (int i = 0; i < PendDepth - 1; i++) begin
-          pend_d[i] = pend_d[i+1];
-        end
-        pend_d[PendDepth-1] = '0;
-        last_trig_valid_d   = 1'b1;
-        last_trig_ptr_d     = push_ptr;
+        last_trig_valid_d = 1'b1;
+        last_trig_ptr_d   = push_ptr;
       end else if (retire_event) begin
         // Retirement of the oldest untriggered line
-        pend_head = pend_d[0];
-        if (pend_head.valid) begin
-          if (!pend_head.decided && fetch_running_d && (fetch_next[0] == tail_q)) begin
-            fetch_running_d = 1'b0;
-            tf_cancel_d     = 1'b1;
-          end
-          if (good_valid_d && (good_tag_d == next_line)) begin
-            good_valid_d = 1'b0;
-          end
-        end else begin
+        if (!pend_head.valid) begin
           table_take = 1'b1;
         end
 
@@ -542,38 +411,7 @@ module nbf_line_ctrl
             end
           end
         end
-        for (int i = 0; i < PendDepth - 1; i++) begin
-          pend_d[i] = pend_d[i+1];
-        end
-        pend_d[PendDepth-1] = '0;
       end
-    end
-
-    // Fetch start, never in a cycle that changes the queue or the frame
-    if (pick_q.valid && !fetch_running_q && !good_valid_q && !commit_i && !stop_i &&
-        !(phase_i && (swap_due || trig_event || retire_event || lt_o.activate))) begin
-      tf_start_d = 1'b1;
-      tf_addr_d  = {pick_q.addr, AddrLsb'(0)};
-      tf_cfg_d   = pick_q.cfg;
-      tf_tag_d   = pick_q.tag;
-      if (pick_q.untriggered) begin
-        for (int i = 0; i < PendDepth; i++) begin
-          if (PendCountW'(i) == pick_q.slot) begin
-            pend_d[i]       = '0;
-            pend_d[i].valid = 1'b1;
-            pend_d[i].cfg   = pick_q.cfg;
-            pend_d[i].addr  = pick_q.addr;
-          end
-        end
-        table_take = 1'b1;
-      end
-    end
-    if (tf_start_d) begin
-      fetch_running_d = 1'b1;
-      fetch_tag_d     = tf_tag_d;
-      fetch_age_d     = '0;
-    end else if (fetch_running_q && (fetch_age_q != 2'd3)) begin
-      fetch_age_d = fetch_age_q + 1'b1;
     end
 
     // Step the swap and fetch pointers over entries that need nothing
@@ -608,46 +446,6 @@ module nbf_line_ctrl
     cut_d.length  = LenW'(since_trigger - WidxW'(Gap));
   end
 
-  // Fetch pick
-  // The next table is picked from the registered state one cycle before its start, which keeps
-  // the queue lookup out of the start decision. A commit or stop is folded into the pick, so the
-  // start after it reads the new frame one cycle later as before. Any other change to the queue
-  // or to the untriggered lines leaves the pick invalid for one cycle, and the start waits.
-  always_comb begin
-    pick_now = '0;
-    if (fetch_ptr_q != tail_q) begin
-      pick_now.valid = queue_q[fetch_idx].table_open;
-      pick_now.tag   = queue_q[fetch_idx].line_no;
-      pick_now.cfg   = queue_q[fetch_idx].cfg;
-      pick_now.addr  = queue_q[fetch_idx].addr;
-    end else begin
-      // Rejected untriggered lines keep their descriptors, so this line's number is past them
-      pick_now.valid       = frame_active && !pend_full && !table_step;
-      pick_now.untriggered = 1'b1;
-      pick_now.slot        = pend_count;
-      pick_now.tag         = next_line + LineW'(pend_count);
-      pick_now.cfg         = frame_cfg;
-      pick_now.addr        = table_addr;
-    end
-  end
-
-  assign pick_stale = tf_start_d || (phase_i && (swap_due || trig_event || retire_event)) ||
-                      (result_match && (fetch_ptr_q != tail_q));
-
-  always_comb begin
-    pick_d = pick_now;
-    if (pick_now.untriggered && (commit_i || stop_i)) begin
-      pick_d.valid = frame_active_next;
-      pick_d.slot  = '0;
-      pick_d.tag   = next_line;
-      pick_d.cfg   = frame_cfg_next;
-      pick_d.addr  = table_addr_next;
-    end
-    if (pick_stale) begin
-      pick_d.valid = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q          <= '0;
@@ -662,18 +460,6 @@ module nbf_line_ctrl
       fetch_ptr_q       <= '0;
       last_trig_valid_q <= 1'b0;
       last_trig_ptr_q   <= '0;
-      pend_q            <= '{default: '0};
-      pick_q            <= '0;
-      fetch_running_q   <= 1'b0;
-      fetch_tag_q       <= '0;
-      fetch_age_q       <= '0;
-      good_valid_q      <= 1'b0;
-      good_tag_q        <= '0;
-      tf_start_q        <= 1'b0;
-      tf_addr_q         <= '0;
-      tf_cfg_q          <= '0;
-      tf_tag_q          <= '0;
-      tf_cancel_q       <= 1'b0;
     end else begin
       period_q          <= period_i;
       swap_ready_q      <= swap_ready_d;
@@ -689,18 +475,6 @@ module nbf_line_ctrl
       fetch_ptr_q       <= fetch_ptr_d;
       last_trig_valid_q <= last_trig_valid_d;
       last_trig_ptr_q   <= last_trig_ptr_d;
-      pend_q            <= pend_d;
-      pick_q            <= pick_d;
-      fetch_running_q   <= fetch_running_d;
-      fetch_tag_q       <= fetch_tag_d;
-      fetch_age_q       <= fetch_age_d;
-      good_valid_q      <= good_valid_d;
-      good_tag_q        <= good_tag_d;
-      tf_start_q        <= tf_start_d;
-      tf_addr_q         <= tf_addr_d;
-      tf_cfg_q          <= tf_cfg_d;
-      tf_tag_q          <= tf_tag_d;
-      tf_cancel_q       <= tf_cancel_d;
     end
   end
 
@@ -717,7 +491,7 @@ module nbf_line_ctrl
       .period_i           (period_i),
       .trig_i             (trig_i),
       .retire_room_i      (retire_room),
-      .table_take_i       (table_take),
+      .table_take_i       (table_take || fetch_take),
       .frame_active_o     (frame_active),
       .frame_active_next_o(frame_active_next),
       .frame_cfg_o        (frame_cfg),
@@ -728,6 +502,50 @@ module nbf_line_ctrl
       .trig_event_o       (trig_event),
       .retire_event_o     (retire_event),
       .next_line_o        (next_line)
+  );
+
+  nbf_line_fetch u_fetch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_i           (commit_i),
+      .stop_i             (stop_i),
+      .phase_i            (phase_i),
+      .frame_active_i     (frame_active),
+      .frame_active_next_i(frame_active_next),
+      .frame_cfg_i        (frame_cfg),
+      .frame_cfg_next_i   (frame_cfg_next),
+      .table_addr_i       (table_addr),
+      .table_addr_next_i  (table_addr_next),
+      .table_step_i       (table_step),
+      .next_line_i        (next_line),
+      .queued_i           (fetch_ptr_q != tail_q),
+      .queued_open_i      (queue_q[fetch_idx].table_open),
+      .queued_line_i      (queue_q[fetch_idx].line_no),
+      .queued_cfg_i       (queue_q[fetch_idx].cfg),
+      .queued_addr_i      (queue_q[fetch_idx].addr),
+      .activate_i         (lt_o.activate),
+      .swap_i             (swap_due),
+      .swap_line_i        (swap_line),
+      .trig_i             (trig_event),
+      .line_empty_i       (line_empty),
+      .empty_line_i       (cut_line),
+      .retire_i           (retire_event),
+      .retire_at_tail_i   (retire_fetch_ptr == tail_q),
+      .tf_hdr_seen_i      (tf_hdr_seen_i),
+      .tf_remaining_i     (tf_remaining_i),
+      .tf_result_valid_i  (tf_result_valid_i),
+      .tf_result_i        (tf_result_i),
+      .result_match_o     (result_match),
+      .swap_good_o        (swap_good),
+      .early_cancel_o     (early_cancel),
+      .pend_head_o        (pend_head),
+      .table_take_o       (fetch_take),
+      .running_o          (fetch_running),
+      .tf_start_o         (tf_start_o),
+      .tf_addr_o          (tf_addr_o),
+      .tf_cfg_o           (tf_cfg_o),
+      .tf_tag_o           (tf_tag_o),
+      .tf_cancel_o        (tf_cancel_o)
   );
 
   assign head_ready = (head_q != tail_q) && queue_q[head_idx].done;
@@ -802,14 +620,9 @@ module nbf_line_ctrl
       .busy_o              (timing_busy)
   );
 
-  assign tf_start_o = tf_start_q;
-  assign tf_addr_o = tf_addr_q;
-  assign tf_cfg_o = tf_cfg_q;
-  assign tf_tag_o = tf_tag_q;
-  assign tf_cancel_o = tf_cancel_q;
   assign frame_active_o = frame_active;
   assign next_line_o = next_line;
-  assign busy_o = (head_q != tail_q) || stage_valid || fetch_running_q || tf_busy_i || timing_busy;
+  assign busy_o = (head_q != tail_q) || stage_valid || fetch_running || tf_busy_i || timing_busy;
 
 `ifndef SYNTHESIS
   // Bookkeeping for the swap order checks
@@ -846,25 +659,6 @@ module nbf_line_ctrl
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
   `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
   `NBF_ASSERT(FetchPtrInQueue, (fetch_ptr_q - head_q) <= queue_count)
-  `NBF_ASSERT(OneTablePending, !(fetch_running_q && good_valid_q))
-  `NBF_ASSERT(
-      FetchOwnsEntry,
-      !(fetch_running_q && (fetch_ptr_q != tail_q)) || (queue_q[fetch_idx].table_open && (queue_q[fetch_idx].line_no == fetch_tag_q)))
-  `NBF_ASSERT(PendingHeldAtTail, (pend_count == '0) || (fetch_ptr_q == tail_q))
-
-  for (genvar i = 0; i < PendDepth; i++) begin : g_pend_check
-    `NBF_ASSERT(PendingFetchRuns,
-                !(pend_q[i].valid && !pend_q[i].decided) || (fetch_running_q && (fetch_ptr_q == tail_q) && (fetch_tag_q == next_line + LineW'(i))))
-    if (i + 1 < PendDepth) begin : g_older
-      // Only the newest descriptor can be open or good, the older ones were rejected
-      `NBF_ASSERT(PendingCompact, !pend_q[i+1].valid || pend_q[i].valid)
-      `NBF_ASSERT(PendingOlderRejected,
-                  !pend_q[i+1].valid || (pend_q[i].decided && (pend_q[i].err_crc || pend_q[i].err_axi || pend_q[i].err_format)))
-    end
-  end
-  `NBF_ASSERT(PickCurrent, !pick_q.valid || (pick_q == pick_now))
-  `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
-  `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
 
 `ifndef SYNTHESIS
   // Each queued line leaves as its record by w0 + L + LAG + 2, and the second record of a

@@ -223,6 +223,17 @@ package nbf_pkg;
     logic err_format;
   } fetch_result_t;
 
+  // Untriggered line whose table fetch has started
+  typedef struct packed {
+    logic valid;
+    logic decided;
+    logic err_crc;
+    logic err_axi;
+    logic err_format;
+    line_cfg_t cfg;
+    logic [AxiAddrW-1:3] addr;
+  } pending_t;
+
   // TUSER bits
   localparam int unsigned TuserEol = 0;
   localparam int unsigned TuserSat = 1;

@@ -14,7 +14,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS nbf_pkg.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_ctrl.sv nbf_line_check.sv --top nbf_line_check
+read_slang -D SYNTHESIS nbf_pkg.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_fetch.sv nbf_line_ctrl.sv nbf_line_check.sv --top nbf_line_check
 cutpoint w:u_line_ctrl.window_* w:u_line_ctrl.lt_o w:u_line_ctrl.run_slot w:u_line_ctrl.timing_busy
 prep -top nbf_line_check
 async2sync
@@ -26,5 +26,6 @@ async2sync
 ../../rtl/nbf_line_records.sv
 ../../rtl/nbf_line_window.sv
 ../../rtl/nbf_line_timing.sv
+../../rtl/nbf_line_fetch.sv
 ../../rtl/nbf_line_ctrl.sv
 nbf_line_check.sv

@@ -160,10 +160,10 @@ module nbf_line_queue_check
   logic [WidxW-1:0] tick_period;
   logic cut_current;
 
-  assign pick_valid       = u_line_ctrl.pick_q.valid;
-  assign pick_untriggered = u_line_ctrl.pick_q.untriggered;
-  assign pick_cfg         = u_line_ctrl.pick_q.cfg;
-  assign pick_current     = u_line_ctrl.pick_q == u_line_ctrl.pick_now;
+  assign pick_valid       = u_line_ctrl.u_fetch.pick_q.valid;
+  assign pick_untriggered = u_line_ctrl.u_fetch.pick_q.untriggered;
+  assign pick_cfg         = u_line_ctrl.u_fetch.pick_q.cfg;
+  assign pick_current     = u_line_ctrl.u_fetch.pick_q == u_line_ctrl.u_fetch.pick_now;
   assign tick_period      = u_line_ctrl.period_q;
   assign cut_current      = u_line_ctrl.cut_q == u_line_ctrl.cut_d;
 
@@ -403,9 +403,9 @@ module nbf_line_queue_check
                 (u_line_ctrl.u_trigger.frame_q.cfg.length <= LenW'(MaxLen)));
       end
       for (int i = 0; i < 4; i++) begin
-        if (u_line_ctrl.pend_q[i].valid) begin
-          assert ((u_line_ctrl.pend_q[i].cfg.length != '0) &&
-                  (u_line_ctrl.pend_q[i].cfg.length <= LenW'(MaxLen)));
+        if (u_line_ctrl.u_fetch.pend_q[i].valid) begin
+          assert ((u_line_ctrl.u_fetch.pend_q[i].cfg.length != '0) &&
+                  (u_line_ctrl.u_fetch.pend_q[i].cfg.length <= LenW'(MaxLen)));
         end
       end
 

@@ -62,6 +62,7 @@ TOP_RULES = [
     ("nbf_line_ctrl", r"tf_|fetch|table", "crc_timing"),
     ("nbf_line_ctrl", r"frame|commit", "aperture"),
     ("nbf_line_ctrl", "", "back_to_back"),
+    ("nbf_line_fetch", "", "crc_timing"),
     ("nbf_line_timing", r"shift|excl", "random_mix"),
     ("nbf_line_timing", "", "back_to_back"),
     ("nbf_stream_out", "", "back_to_back"),

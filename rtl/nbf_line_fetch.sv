@@ -1,0 +1,355 @@
+// Line control fetch schedule: table pick, start, cancel and result
+//
+// We pick the next table one cycle before its start from registered state,
+// taking the queued line at the fetch pointer or else the next untriggered line
+// of the frame. A started fetch of an untriggered line keeps its descriptor in
+// one of four slots until the line's trigger or retirement. One fetch runs at a
+// time, its result is matched by tag, and a good table waits here for its swap.
+module nbf_line_fetch
+  import nbf_pkg::*;
+(
+    input  logic                         clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertion macro samples the reset synchronously in disable iff
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         commit_i,
+    input  logic                         stop_i,
+    input  logic                         phase_i,
+    input  logic                         frame_active_i,
+    input  logic                         frame_active_next_i,
+    input  line_cfg_t                    frame_cfg_i,
+    input  line_cfg_t                    frame_cfg_next_i,
+    input  logic          [AxiAddrW-1:3] table_addr_i,
+    input  logic          [AxiAddrW-1:3] table_addr_next_i,
+    input  logic                         table_step_i,
+    input  logic          [   LineW-1:0] next_line_i,
+    input  logic                         queued_i,
+    input  logic                         queued_open_i,
+    input  logic          [   LineW-1:0] queued_line_i,
+    input  line_cfg_t                    queued_cfg_i,
+    input  logic          [AxiAddrW-1:3] queued_addr_i,
+    input  logic                         activate_i,
+    input  logic                         swap_i,
+    input  logic          [   LineW-1:0] swap_line_i,
+    input  logic                         trig_i,
+    input  logic                         line_empty_i,
+    input  logic          [   LineW-1:0] empty_line_i,
+    input  logic                         retire_i,
+    input  logic                         retire_at_tail_i,
+    input  logic                         tf_hdr_seen_i,
+    input  logic          [  WordsW-1:0] tf_remaining_i,
+    input  logic                         tf_result_valid_i,
+    input  fetch_result_t                tf_result_i,
+    output logic                         result_match_o,
+    output logic                         swap_good_o,
+    output logic                         early_cancel_o,
+    output pending_t                     pend_head_o,
+    output logic                         table_take_o,
+    output logic                         running_o,
+    output logic                         tf_start_o,
+    output logic          [AxiAddrW-1:0] tf_addr_o,
+    output line_cfg_t                    tf_cfg_o,
+    output logic          [   LineW-1:0] tf_tag_o,
+    output logic                         tf_cancel_o
+);
+
+  `include "nbf_assert.svh"
+
+  localparam int unsigned AddrLsb = 3;
+  // Each rejected table of an untriggered line holds a descriptor until its trigger, so the
+  // fetch can run at most this many lines ahead and then waits for a trigger or retirement
+  localparam int unsigned PendDepth = 4;
+  localparam int unsigned PendCountW = $clog2(PendDepth + 1);
+
+  typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic untriggered;
+    logic [PendCountW-1:0] slot;
+    logic [LineW-1:0] tag;
+    line_cfg_t cfg;
+    table_addr_t addr;
+  } pick_t;
+
+  // Pick and untriggered lines
+  pending_t pend_q[PendDepth];
+  pending_t pend_d[PendDepth];
+  pending_t pend_head;
+  logic [PendCountW-1:0] pend_count;
+  logic pend_full;
+  logic pend_good;
+  pick_t pick_now;
+  pick_t pick_q, pick_d;
+  logic pick_stale;
+  logic start;
+  logic decide;
+  logic advance;
+
+  // Running fetch and good table
+  logic result_match;
+  logic early_cancel;
+  logic swap_good;
+  logic running_q, running_d;
+  logic [LineW-1:0] tag_q, tag_d;
+  logic [1:0] age_q, age_d;
+  logic good_valid_q, good_valid_d;
+  logic [LineW-1:0] good_tag_q, good_tag_d;
+  logic tf_start_q;
+  logic [AxiAddrW-1:0] tf_addr_q;
+  line_cfg_t tf_cfg_q;
+  logic [LineW-1:0] tf_tag_q;
+  logic tf_cancel_q, tf_cancel_d;
+
+  assign result_match = tf_result_valid_i && running_q && (tf_result_i.tag == tag_q);
+  assign decide = result_match && !queued_i;
+  assign advance = phase_i && (trig_i || retire_i);
+
+  always_comb begin
+    pend_count = '0;
+    for (int i = 0; i < PendDepth; i++) begin
+      pend_count += PendCountW'(pend_q[i].valid);
+    end
+  end
+  assign pend_full = pend_q[PendDepth-1].valid;
+
+  // Fetch start, never in a cycle that changes the queue or the frame
+  assign start = pick_q.valid && !running_q && !good_valid_q && !commit_i && !stop_i &&
+                 !(phase_i && (swap_i || trig_i || retire_i || activate_i));
+
+  // Pending descriptors
+  // A result is entered first, because a commit, trigger or retirement in the
+  // same cycle reads it. A start never comes in a cycle with any of them.
+  always_comb begin
+    pend_d    = pend_q;
+    pend_good = 1'b0;
+
+    if (decide) begin
+      for (int i = 0; i < PendDepth; i++) begin
+        if (pend_q[i].valid && !pend_q[i].decided) begin
+          pend_d[i].decided    = 1'b1;
+          pend_d[i].err_crc    = tf_result_i.err_crc;
+          pend_d[i].err_axi    = tf_result_i.err_axi;
+          pend_d[i].err_format = tf_result_i.err_format;
+        end
+      end
+    end
+
+    for (int i = 0; i < PendDepth; i++) begin
+      pend_good |= pend_d[i].valid && pend_d[i].decided &&
+                   !(pend_d[i].err_crc || pend_d[i].err_axi || pend_d[i].err_format);
+    end
+    if (commit_i || stop_i) begin
+      pend_d = '{default: '0};
+    end
+    pend_head = pend_d[0];
+
+    if (advance) begin
+      for (int i = 0; i < PendDepth - 1; i++) begin
+        pend_d[i] = pend_d[i+1];
+      end
+      pend_d[PendDepth-1] = '0;
+    end
+
+    if (start && pick_q.untriggered) begin
+      for (int i = 0; i < PendDepth; i++) begin
+        if (PendCountW'(i) == pick_q.slot) begin
+          pend_d[i]       = '0;
+          pend_d[i].valid = 1'b1;
+          pend_d[i].cfg   = pick_q.cfg;
+          pend_d[i].addr  = pick_q.addr;
+        end
+      end
+    end
+  end
+
+  // Running fetch and good table
+  // The steps follow the order of the queue side: result, commit or stop, activation, swap,
+  // then the trigger or retirement, and the start last.
+  always_comb begin
+    running_d    = running_q;
+    tag_d        = tag_q;
+    age_d        = age_q;
+    good_valid_d = good_valid_q;
+    good_tag_d   = good_tag_q;
+    tf_cancel_d  = 1'b0;
+    swap_good    = 1'b0;
+    early_cancel = 1'b0;
+
+    if (result_match) begin
+      running_d = 1'b0;
+      if (tf_result_i.good) begin
+        good_valid_d = 1'b1;
+        good_tag_d   = tf_result_i.tag;
+      end
+    end
+
+    // Commit and stop drop the tables of the untriggered lines
+    if (commit_i || stop_i) begin
+      if (running_d && !queued_i) begin
+        running_d   = 1'b0;
+        tf_cancel_d = 1'b1;
+      end
+      if (pend_good) begin
+        good_valid_d = 1'b0;
+      end
+    end
+
+    if (phase_i) begin
+      if (activate_i) begin
+        good_valid_d = 1'b0;
+      end
+
+      if (swap_i) begin
+        swap_good = good_valid_d && (good_tag_d == swap_line_i);
+        if (!swap_good && running_d && (tag_q == swap_line_i)) begin
+          running_d   = 1'b0;
+          tf_cancel_d = 1'b1;
+        end
+      end
+
+      if (trig_i) begin
+        // An empty line gives up its table
+        if (line_empty_i) begin
+          if (running_d && (tag_q == empty_line_i)) begin
+            running_d   = 1'b0;
+            tf_cancel_d = 1'b1;
+          end
+          if (good_valid_d && (good_tag_d == empty_line_i)) begin
+            good_valid_d = 1'b0;
+          end
+        end
+
+        // Too little time left before the swap to finish the fetch
+        early_cancel = pend_head.valid && !pend_head.decided && running_d && (age_q == 2'd3) &&
+                       tf_hdr_seen_i && (tf_remaining_i > WordsW'(CancelWords));
+        if (early_cancel) begin
+          running_d   = 1'b0;
+          tf_cancel_d = 1'b1;
+        end
+      end else if (retire_i && pend_head.valid) begin
+        if (!pend_head.decided && running_d && retire_at_tail_i) begin
+          running_d   = 1'b0;
+          tf_cancel_d = 1'b1;
+        end
+        if (good_valid_d && (good_tag_d == next_line_i)) begin
+          good_valid_d = 1'b0;
+        end
+      end
+    end
+
+    if (start) begin
+      running_d = 1'b1;
+      tag_d     = pick_q.tag;
+      age_d     = '0;
+    end else if (running_q && (age_q != 2'd3)) begin
+      age_d = age_q + 1'b1;
+    end
+  end
+
+  // Pick from the registered state
+  // The pick keeps the queue lookup out of the start decision. A commit or stop is folded into
+  // the pick, so the start after it reads the new frame one cycle later as before. Any other
+  // change to the queue or to the untriggered lines leaves the pick invalid for one cycle, and
+  // the start waits.
+  always_comb begin
+    pick_now = '0;
+    if (queued_i) begin
+      pick_now.valid = queued_open_i;
+      pick_now.tag   = queued_line_i;
+      pick_now.cfg   = queued_cfg_i;
+      pick_now.addr  = queued_addr_i;
+    end else begin
+      // Rejected untriggered lines keep their descriptors, so this line's number is past them
+      pick_now.valid       = frame_active_i && !pend_full && !table_step_i;
+      pick_now.untriggered = 1'b1;
+      pick_now.slot        = pend_count;
+      pick_now.tag         = next_line_i + LineW'(pend_count);
+      pick_now.cfg         = frame_cfg_i;
+      pick_now.addr        = table_addr_i;
+    end
+  end
+
+  assign pick_stale = start || (phase_i && (swap_i || trig_i || retire_i)) ||
+                      (result_match && queued_i);
+
+  always_comb begin
+    pick_d = pick_now;
+    if (pick_now.untriggered && (commit_i || stop_i)) begin
+      pick_d.valid = frame_active_next_i;
+      pick_d.slot  = '0;
+      pick_d.tag   = next_line_i;
+      pick_d.cfg   = frame_cfg_next_i;
+      pick_d.addr  = table_addr_next_i;
+    end
+    if (pick_stale) begin
+      pick_d.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q       <= '{default: '0};
+      pick_q       <= '0;
+      running_q    <= 1'b0;
+      tag_q        <= '0;
+      age_q        <= '0;
+      good_valid_q <= 1'b0;
+      good_tag_q   <= '0;
+      tf_start_q   <= 1'b0;
+      tf_addr_q    <= '0;
+      tf_cfg_q     <= '0;
+      tf_tag_q     <= '0;
+      tf_cancel_q  <= 1'b0;
+    end else begin
+      pend_q       <= pend_d;
+      pick_q       <= pick_d;
+      running_q    <= running_d;
+      tag_q        <= tag_d;
+      age_q        <= age_d;
+      good_valid_q <= good_valid_d;
+      good_tag_q   <= good_tag_d;
+      tf_start_q   <= start;
+      tf_cancel_q  <= tf_cancel_d;
+      if (start) begin
+        tf_addr_q <= {pick_q.addr, AddrLsb'(0)};
+        tf_cfg_q  <= pick_q.cfg;
+        tf_tag_q  <= pick_q.tag;
+      end
+    end
+  end
+
+  assign result_match_o = result_match;
+  assign swap_good_o    = swap_good;
+  assign early_cancel_o = early_cancel;
+  assign pend_head_o    = pend_head;
+  assign table_take_o   = start && pick_q.untriggered;
+  assign running_o      = running_q;
+  assign tf_start_o     = tf_start_q;
+  assign tf_addr_o      = tf_addr_q;
+  assign tf_cfg_o       = tf_cfg_q;
+  assign tf_tag_o       = tf_tag_q;
+  assign tf_cancel_o    = tf_cancel_q;
+
+  `NBF_ASSERT(OneTablePending, !(running_q && good_valid_q))
+  `NBF_ASSERT(FetchOwnsEntry,
+              !(running_q && queued_i) || (queued_open_i && (queued_line_i == tag_q)))
+  `NBF_ASSERT(PendingHeldAtTail, (pend_count == '0) || !queued_i)
+  `NBF_ASSERT(PickCurrent, !pick_q.valid || (pick_q == pick_now))
+  `NBF_ASSERT(NoTakeWhenFull, !(table_take_o && pend_full))
+  `NBF_ASSERT(StartNotWithCancel, !(tf_start_q && tf_cancel_q))
+  `NBF_ASSERT(NoStartAfterCommit, commit_i |=> !tf_start_q)
+
+  for (genvar i = 0; i < PendDepth; i++) begin : g_pend_check
+    `NBF_ASSERT(PendingFetchRuns,
+                !(pend_q[i].valid && !pend_q[i].decided) || (running_q && !queued_i && (tag_q == next_line_i + LineW'(i))))
+    if (i + 1 < PendDepth) begin : g_older
+      // Only the newest descriptor can be open or good, the older ones were rejected
+      `NBF_ASSERT(PendingCompact, !pend_q[i+1].valid || pend_q[i].valid)
+      `NBF_ASSERT(PendingOlderRejected,
+                  !pend_q[i+1].valid || (pend_q[i].decided && (pend_q[i].err_crc || pend_q[i].err_axi || pend_q[i].err_format)))
+    end
+  end
+
+endmodule

@@ -135,7 +135,6 @@ cover.
 | Fetch after a cancelled fetch | The next fetch waits behind up to four bursts of discarded beats, because the read port has one ID and in-order data. Tables with segments take at least two read latencies, because only the smallest table is requested before the header is checked. |
 | Watchdog below GAP | A retirement waits until 16 periods after the last trigger, so with `WATCHDOG` below 16 the first retirement after a trigger comes at `w0 + 16`. |
 | Out-of-range frame length | A commit clamps `FRAME_LENGTH` 0 to 1 and values over 16,384 to 16,384 (`length_zero`), and the register reads back as written. |
-| Line control module size | `rtl/nbf_line_ctrl.sv` is 846 lines, about 730 of them logic, above the team's limit of about 600. The registered fetch pick can move into a module of its own. |
 | Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
