@@ -278,6 +278,19 @@ the cut of the newest triggered line by a trigger at the next tick: whether
 the trigger falls within that line and its gap, whether the line becomes
 empty, and its new length. The newest line and its ``w0`` only change at a
 tick, so both are exact at the tick (``PeriodHeldAtTick``, ``CutHeldAtTick``).
+The cut reads copies of that line's ``w0`` and length (``cut_w0_q``,
+``cut_length_q``), written when the line is pushed, instead of its queue
+entry (``CutCopyMatches``). In the same way ``swap_ready_q`` holds the swap
+test of every entry, made in phase 0 from the entry's ``w0`` and swap flag,
+and the tick selects the bit at the swap pointer (``SwapReadyAtTick``). A
+fetch result for a queued line steps the fetch pointer, and the tick's other
+pointer updates follow. Line control carries the pointer through those
+updates both with and without the step and selects one at the end, so the
+tag compare of the result does not lead the pointer compare chain. These
+three changes came from the layout run of line control on ``810b5cd``, where
+the worst setup paths started at ``swap_ptr_q`` after placement (-1.13 ns),
+at ``tf_result_i`` after clock tree synthesis (-0.20 ns) and at ``period_i``
+into ``cut_q`` after global routing (-0.29 ns).
 ``nbf_line_trigger`` registers ``WATCHDOG - 1`` and whether ``WATCHDOG`` is 0
 in the same way, so a write to ``WATCHDOG`` takes effect one cycle later.
 
