@@ -127,7 +127,7 @@ cover.
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
 | Product-size synthesis | The product-size figure is from commit `b768dc6`. A run on `8743ff3` finished synthesis in 65 minutes, but its timing had not finished after 2 hours 10 minutes on a loaded machine and was stopped. The reduced build and the layouts of the units are from later commits, as their rows say. |
-| Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way, with the same open partition. |
+| Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
 | Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
 | Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
