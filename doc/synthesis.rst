@@ -490,6 +490,28 @@ global routes.
        is +0.19 ns at 24 levels (``tf_result_i`` to ``fetch_ptr_q``),
        against +0.36 ns at 21 levels before the change
      - ``syn/pnr.sh line_ctrl floorplan``, ``937c03d``
+   * - ``line_ctrl``, third run
+     - NCH = 2, NBEAM = 2
+     - 37,245 after synthesis
+     - stopped in detailed routing to start the fourth run. Setup -1.13 ns
+       after detailed placement (``swap_ptr_q`` through the swap test to the
+       descriptors ``pend_q``), -0.20 ns after clock tree synthesis
+       (``tf_result_i`` through the fetch pointer updates to
+       ``fetch_ptr_q``), and -0.291 ns after global routing and timing repair
+       (``period_i`` into ``cut_q``), with 933 failing endpoints before the
+       repair
+     - ``make pnr UNIT=line_ctrl``, ``810b5cd``
+   * - ``line_ctrl``, fourth run, with the swap test, the cut copies and the
+       fetch pointer changes
+     - NCH = 2, NBEAM = 2
+     - 41,915 after synthesis, 44,794 after global routing
+     - no result. Setup -0.70 ns after detailed placement, 0.00 ns after
+       clock tree synthesis, and -0.081 ns after global routing and timing
+       repair at one endpoint (``period_i`` through the trigger permission of
+       ``nbf_line_trigger`` into the queue entries), hold +0.201 ns. The run
+       was in the first iteration of detailed routing when the results were
+       written down
+     - ``make pnr UNIT=line_ctrl``, ``6f8810f``
    * - ``delay_gen``
      - NCH = 2, NBEAM = 2
      - 2,338 after synthesis, 3,262 at the end, 50,460 um2
@@ -530,6 +552,14 @@ global routes.
        iteration with 13,341 violations after 31 minutes when the run was
        stopped
      - ``make pnr UNIT=interp``, ``8743ff3``
+   * - ``interp``, second run
+     - NCH = 2, NBEAM = 2
+     - 36,178 after synthesis, 31,485 after global routing
+     - no result. Setup +0.275 ns and hold +0.201 ns at the slow corner after
+       global routing, with no setup repair needed. Detailed routing ended
+       its first iteration with 30,524 violations after 30 minutes and
+       was in the second when the results were written down
+     - ``make pnr UNIT=interp``, ``810b5cd``
    * - ``sum``
      - NCH = 2, NBEAM = 2
      - 6,025 after synthesis, 7,797 at the end, 127,150 um2
