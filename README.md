@@ -45,11 +45,13 @@ the plan and the accuracy study are in `doc/`.
 
 This is release 1.0. Every feature of the specification is in the RTL, and
 every target has been measured with the make target named in the results
-below. No known issue is a hang or a silent corruption of a line. Targets
-that were missed after two attempts are listed in the known issues with their
-best figures: the layouts of line control, the register file, the
-interpolator and the table fetch, and the accuracy of the steered lines with
-the scatterers on the array axis.
+below. No known issue is a hang or a line whose data is wrong without a flag.
+The one listed way to lose end-of-line beats with no gap in the line numbers
+is a stream stall across more than 2^24 - 1 line ends that loses a multiple of
+65,536 of them (see Merge counter width). Targets that were missed after two
+attempts are listed in the known issues with their best figures: the layouts
+of line control, the register file, the interpolator and the table fetch, and
+the accuracy of the steered lines with the scatterers on the array axis.
 
 ## Layout
 
