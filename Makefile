@@ -107,9 +107,14 @@ clean:
 NBF_NCH   ?= 64
 NBF_NBEAM ?= 4
 
-.PHONY: synth
+.PHONY: synth synth-tx
 synth:
 	NBF_NCH=$(NBF_NCH) NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
+	  syn/synth.sh
+
+# The transmit beamformer, whole, at NBF_NCH elements
+synth-tx:
+	NBF_BLOCK=tx NBF_NCH=$(NBF_NCH) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
 # Layout unit by unit, one unit per run, outside CI

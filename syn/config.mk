@@ -3,6 +3,7 @@ NBF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 NBF_NCH   ?= 64
 NBF_NBEAM ?= 4
 NBF_UNIT  ?=
+NBF_BLOCK ?= rx
 
 export PLATFORM = ihp-sg13g2
 
@@ -19,7 +20,14 @@ nbf_unit_sum         := nbf_sum NCH=2 NBEAM=2
 nbf_unit_table_fetch := nbf_table_fetch NCH=16 NBEAM=2
 nbf_unit_sample_mem  := nbf_sample_mem NCH=2 NBEAM=2
 
-ifeq ($(NBF_UNIT),)
+nbf_file_list := rtl/nbf.f
+
+ifeq ($(NBF_BLOCK),tx)
+export DESIGN_NAME      = nbf_tx_top
+export DESIGN_NICKNAME  = nbf_tx_$(NBF_NCH)
+export SYNTH_SLANG_ARGS = -G NCH=$(NBF_NCH)
+nbf_file_list := rtl/nbf_tx.f
+else ifeq ($(NBF_UNIT),)
 export DESIGN_NAME      = nbf_top
 export DESIGN_NICKNAME  = nbf_$(NBF_NCH)x$(NBF_NBEAM)
 export SYNTH_SLANG_ARGS = -G NCH=$(NBF_NCH) -G NBEAM=$(NBF_NBEAM)
@@ -34,7 +42,7 @@ export SYNTH_SLANG_ARGS = $(addprefix -G ,$(wordlist 2,3,$(nbf_unit)))
 endif
 
 # Sources
-export VERILOG_FILES        = $(addprefix $(NBF_ROOT)/,$(filter rtl/%.sv,$(shell cat $(NBF_ROOT)/rtl/nbf.f)))
+export VERILOG_FILES        = $(addprefix $(NBF_ROOT)/,$(filter rtl/%.sv,$(shell cat $(NBF_ROOT)/$(nbf_file_list))))
 export VERILOG_INCLUDE_DIRS = $(NBF_ROOT)/rtl
 export VERILOG_DEFINES      = -D NBF_SRAM_MACRO
 export SYNTH_HDL_FRONTEND   = slang

@@ -9,7 +9,7 @@ set_clock_uncertainty 0.25 [get_clocks core_clock]
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set outputs [all_outputs]
 
-if {[current_design] eq "nbf_top"} {
+if {[current_design] in {nbf_top nbf_tx_top}} {
   set_input_delay  -max 3.5 -clock core_clock $inputs
   set_input_delay  -min 0.3 -clock core_clock $inputs
   set_output_delay -max 3.5 -clock core_clock $outputs

@@ -8,5 +8,5 @@ foreach lib $::env(NBF_LINK_LIBS) {
 foreach netlist $::env(NBF_LINK_NETLISTS) {
   read_verilog $netlist
 }
-link_design nbf_top
+link_design $::env(NBF_LINK_TOP)
 write_db $::env(NBF_LINK_DB)

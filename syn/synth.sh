@@ -9,7 +9,14 @@ nbeam=${NBF_NBEAM:-4}
 cores=${NBF_SYN_CORES:-4}
 work=${NBF_SYN_WORK:-$root/build/syn}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-nickname=nbf_${nch}x${nbeam}
+block=${NBF_BLOCK:-rx}
+if [[ $block == tx ]]; then
+  nickname=nbf_tx_${nch}
+  top=nbf_tx_top
+else
+  nickname=nbf_${nch}x${nbeam}
+  top=nbf_top
+fi
 sta_only=0
 if [[ ${1:-} == --sta-only ]]; then
   sta_only=1
@@ -26,6 +33,7 @@ flow=(make --no-print-directory -C "$work" -f "$flow_home/Makefile"
   WORK_HOME="$work"
   NBF_NCH="$nch"
   NBF_NBEAM="$nbeam"
+  NBF_BLOCK="$block"
   NUM_CORES="$cores")
 
 results=$work/results/ihp-sg13g2/$nickname/base
@@ -40,11 +48,16 @@ flow_var() {
 }
 
 # Leaf modules
+# The transmit block has none, because its channels are small.
 # Every channel and lane instance of these modules is the same logic, but the
 # SystemVerilog frontend names each instance apart, so the flow would map
 # each one again. We map each leaf once as its own design, keep it as a black
 # box in the top, and join the netlists before timing.
-leaves=(${NBF_SYN_LEAVES-nbf_interp_engine nbf_delay_lane nbf_lane_reader})
+if [[ $block == tx ]]; then
+  leaves=()
+else
+  leaves=(${NBF_SYN_LEAVES-nbf_interp_engine nbf_delay_lane nbf_lane_reader})
+fi
 
 # The flow does not track config.mk or the included headers, so every run
 # starts clean.
@@ -74,17 +87,18 @@ fi
 
 # One database of the whole netlist for timing
 mkdir -p "$joined"
-"$root/syn/strip_leaf_params.py" "${leaves[*]}" "$results/1_2_yosys.v" "$joined/nbf_top.v"
-netlists=("$joined/nbf_top.v")
+"$root/syn/strip_leaf_params.py" "${leaves[*]}" "$results/1_2_yosys.v" "$joined/$top.v"
+netlists=("$joined/$top.v")
 for leaf in "${leaves[@]}"; do
   netlists+=("$work/results/ihp-sg13g2/${nickname}_$leaf/base/1_2_yosys.v")
 done
-cat "${netlists[@]}" >"$joined/nbf_top_joined.v"
+cat "${netlists[@]}" >"$joined/${top}_joined.v"
 cp "$results/1_2_yosys.sdc" "$joined/1_synth.sdc"
 NBF_LINK_LEFS="$(flow_var TECH_LEF) $(flow_var SC_LEF) $(flow_var ADDITIONAL_LEFS)" \
   NBF_LINK_LIBS="$(flow_var SLOW_LIB_FILES)" \
   NBF_LINK_NETLISTS="${netlists[*]}" \
   NBF_LINK_DB="$joined/1_synth.odb" \
+  NBF_LINK_TOP="$top" \
   openroad -no_init -no_splash -exit -log "$joined/link.log" "$root/syn/link_leaves.tcl" >/dev/null
 
 # Wall time of the synthesis runs
