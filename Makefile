@@ -60,6 +60,7 @@ test: test-py test-unit test-top faults
 
 test-py:
 	python3 dv/tests/check_header.py
+	python3 dv/tests/check_tx_header.py
 	python3 dv/py/test_companion.py
 
 test-unit:
