@@ -104,78 +104,79 @@ module nbf_tx_regs
     end
   endfunction
 
-  function automatic logic [TxApbDataW-1:0] strobed(
-      input logic [TxApbDataW-1:0] current, input logic [TxApbDataW-1:0] wdata,
-      input logic [3:0] strb);
+  function automatic logic [TxApbDataW-1:0] strobed(input logic [TxApbDataW-1:0] current,
+                                                    input logic [TxApbDataW-1:0] wdata,
+                                                    input logic [3:0] strb);
     for (int b = 0; b < 4; b++) begin
       strobed[8*b+:8] = strb[b] ? wdata[8*b+:8] : current[8*b+:8];
     end
   endfunction
 
   // APB access
-  logic                                        ready;
-  logic                                        access;
-  logic                                        write_access;
-  logic                                        read_access;
-  logic       [          11:0]                 reg_addr;
-  logic                                        mapped;
-  logic                                        writable;
-  logic       [TxApbDataW-1:0]                 read_data;
-  logic                                        mapped_q;
-  logic                                        writable_q;
-  logic       [TxApbDataW-1:0]                 read_data_q;
-  logic                                        write_hit;
-  logic       [   CntIdxW-1:0]                 cnt_index;
+  logic                                     ready;
+  logic                                     access;
+  logic                                     write_access;
+  logic                                     read_access;
+  logic       [             11:0]           reg_addr;
+  logic                                     mapped;
+  logic                                     writable;
+  logic       [   TxApbDataW-1:0]           read_data;
+  logic                                     mapped_q;
+  logic                                     writable_q;
+  logic       [   TxApbDataW-1:0]           read_data_q;
+  logic                                     write_hit;
+  logic       [      CntIdxW-1:0]           cnt_index;
 
   // Control
-  logic                                        ctrl_write;
-  logic                                        commit_request;
-  logic                                        stop_request;
-  logic                                        abort_request;
-  logic                                        enable_q;
-  logic                                        commit_q;
-  logic                                        stop_q;
-  logic                                        abort_q;
-  tx_frame_t                                   shadow_q;
-  tx_frame_t                                   commit_settings;
-  tx_frame_t                                   committed_q;
+  logic                                     ctrl_write;
+  logic                                     commit_request;
+  logic                                     stop_request;
+  logic                                     abort_request;
+  logic                                     enable_q;
+  logic                                     commit_q;
+  logic                                     stop_q;
+  logic                                     abort_q;
+  tx_frame_t                                shadow_q;
+  tx_frame_t                                effective_q;
+  tx_frame_t                                commit_settings;
+  tx_frame_t                                committed_q;
 
   // Last record
-  logic                                        last_valid_q;
-  tx_record_t                                  last_q;
-  logic                                        flagged;
+  logic                                     last_valid_q;
+  tx_record_t                               last_q;
+  logic                                     flagged;
 
   // Counters
-  logic       [ TxNumCounters-1:0]             cnt_inc;
-  logic       [ TxNumCounters-1:0]             cnt_step_max;
-  logic       [ TxNumCounters-1:0][  CntW-1:0] cnt_value;
-  logic                                        cnt_clear;
+  logic       [TxNumCounters-1:0]           cnt_inc;
+  logic       [TxNumCounters-1:0]           cnt_step_max;
+  logic       [TxNumCounters-1:0][CntW-1:0] cnt_value;
+  logic                                     cnt_clear;
 
   // Error log
-  log_entry_t [    TxLogDepth-1:0]             log_mem_q;
-  logic       [     LogPtrW-1:0]               log_head_q;
-  logic       [     LogPtrW-1:0]               log_tail_q;
-  logic       [   LogCountW-1:0]               log_count_q;
-  logic       [   LogCountW-1:0]               log_count_kept;
-  logic                                        log_overflow_q;
-  logic       [       LostW-1:0]               log_lost_q;
-  logic                                        log_held;
-  logic                                        log_clear;
-  logic                                        log_push;
-  logic                                        log_pop;
-  logic                                        log_lose;
-  logic       [     LogPtrW-1:0]               log_write_ptr;
-  log_entry_t                                  log_head;
+  log_entry_t [   TxLogDepth-1:0]           log_mem_q;
+  logic       [      LogPtrW-1:0]           log_head_q;
+  logic       [      LogPtrW-1:0]           log_tail_q;
+  logic       [    LogCountW-1:0]           log_count_q;
+  logic       [    LogCountW-1:0]           log_count_kept;
+  logic                                     log_overflow_q;
+  logic       [        LostW-1:0]           log_lost_q;
+  logic                                     log_held;
+  logic                                     log_clear;
+  logic                                     log_push;
+  logic                                     log_pop;
+  logic                                     log_lose;
+  logic       [      LogPtrW-1:0]           log_write_ptr;
+  log_entry_t                               log_head;
 
   // Interrupts
-  logic                                        inhibit_q;
-  logic       [     TxNumIrqs-1:0]             irq_event;
-  logic       [     TxNumIrqs-1:0]             irq_clear;
-  logic       [     TxNumIrqs-1:0]             irq_status_q;
-  logic       [     TxNumIrqs-1:0]             irq_status_d;
-  logic       [     TxNumIrqs-1:0]             irq_enable_q;
-  logic       [     TxNumIrqs-1:0]             irq_enable_d;
-  logic                                        irq_q;
+  logic                                     inhibit_q;
+  logic       [    TxNumIrqs-1:0]           irq_event;
+  logic       [    TxNumIrqs-1:0]           irq_clear;
+  logic       [    TxNumIrqs-1:0]           irq_status_q;
+  logic       [    TxNumIrqs-1:0]           irq_status_d;
+  logic       [    TxNumIrqs-1:0]           irq_enable_q;
+  logic       [    TxNumIrqs-1:0]           irq_enable_d;
+  logic                                     irq_q;
 
   // Ready follows the reset itself, so an access held across the release
   // completes in the first cycle out of reset
@@ -295,8 +296,8 @@ module nbf_tx_regs
   end
 
   assign write_hit = write_access && writable_q;
-  assign prdata_o  = read_access ? read_data_q : '0;
-  assign pready_o  = ready;
+  assign prdata_o = read_access ? read_data_q : '0;
+  assign pready_o = ready;
   assign pslverr_o = access && (!mapped_q || (pwrite_i && !writable_q));
 
   // CTRL pulses
@@ -378,9 +379,20 @@ module nbf_tx_regs
   end
 
   // Committed set
-  // EXTERNAL and ALIGN are taken as the commit's own write leaves them.
+  // The effective values trail the shadow by a cycle to keep the fallback
+  // comparisons off the commit path. Access phases are at least two cycles
+  // apart, so they are current at every commit. EXTERNAL and ALIGN are taken
+  // as the commit's own write leaves them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      effective_q <= effective(ShadowReset);
+    end else begin
+      effective_q <= effective(shadow_q);
+    end
+  end
+
   always_comb begin
-    commit_settings          = shadow_q;
+    commit_settings          = effective_q;
     commit_settings.external = pwdata_i[TxCtrlExternal];
     commit_settings.align    = pwdata_i[TxCtrlAlign];
   end
@@ -389,7 +401,7 @@ module nbf_tx_regs
     if (!rst_ni) begin
       committed_q <= effective(ShadowReset);
     end else if (commit_request) begin
-      committed_q <= effective(commit_settings);
+      committed_q <= commit_settings;
     end
   end
 
@@ -442,8 +454,7 @@ module nbf_tx_regs
   // Error log
   // A pop is taken before a push in the same cycle, so a full log still
   // accepts the entry, and a clear with a push leaves just the new entry.
-  assign log_clear = write_hit && reg_addr == TxRegCounterClear && pstrb_i[0] &&
-      pwdata_i[ClearLog];
+  assign log_clear = write_hit && reg_addr == TxRegCounterClear && pstrb_i[0] && pwdata_i[ClearLog];
   // The pop follows the valid bit of the word returned, so an entry pushed
   // into an empty log during the setup phase is not taken by this read.
   assign log_pop = read_access && reg_addr == TxRegErrLogPop && read_data_q[TxApbDataW-1] &&
@@ -508,16 +519,16 @@ module nbf_tx_regs
   // Interrupts
   // A status bit that is cleared and set in the same cycle stays set.
   always_comb begin
-    irq_event                 = '0;
-    irq_event[IrqFrameDone]   = frame_done_i;
-    irq_event[IrqSkipped]     = record_valid_i && !record_i.fired;
+    irq_event = '0;
+    irq_event[IrqFrameDone] = frame_done_i;
+    irq_event[IrqSkipped] = record_valid_i && !record_i.fired;
     irq_event[IrqDescError]   = record_valid_i &&
         (record_i.flags.crc || record_i.flags.axi || record_i.flags.format);
-    irq_event[IrqAborted]     = record_valid_i && record_i.flags.aborted;
-    irq_event[IrqSyncEarly]   = sync_early_i;
-    irq_event[IrqInhibit]     = status_i.inhibit && !inhibit_q;
+    irq_event[IrqAborted] = record_valid_i && record_i.flags.aborted;
+    irq_event[IrqSyncEarly] = sync_early_i;
+    irq_event[IrqInhibit] = status_i.inhibit && !inhibit_q;
     irq_event[IrqLogOverflow] = log_lose;
-    irq_event[IrqCounterSat]  = |cnt_step_max;
+    irq_event[IrqCounterSat] = |cnt_step_max;
   end
 
   assign irq_clear = (write_hit && reg_addr == TxRegIrqStatus && pstrb_i[0]) ?
@@ -564,18 +575,18 @@ module nbf_tx_regs
   `NBF_ASSERT(OneActionPerWrite, $onehot0({commit_q, stop_q, abort_q}))
   `NBF_ASSERT(PulseNeedsCtrlWrite, commit_q || stop_q || abort_q |-> $past(ctrl_write))
   // Only a write that takes ENABLE from 1 to 0 counts as clearing it
-  `NBF_ASSERT(AbortNeedsCause,
-              abort_q |-> $past(pwdata_i[TxCtrlAbort]) || ($past(enable_q) && !enable_q))
+  `NBF_ASSERT(AbortNeedsCause, abort_q |-> $fell(enable_q) || $past(pwdata_i[TxCtrlAbort]))
   `NBF_ASSERT(CommittedOnlyAtCommit, !$past(commit_request) |-> $stable(committed_q))
   `NBF_ASSERT(CommitTakesWrittenMode,
-              $past(commit_request) |-> committed_q.external == shadow_q.external &&
-              committed_q.align == shadow_q.align)
-  `NBF_ASSERT(CommitAlwaysCopies, $past(commit_request) |-> committed_q == effective($past(commit_settings)))
-  `NBF_ASSERT(EffectiveNonZero,
-              committed_q.events != '0 && committed_q.dead_time != '0 &&
-              committed_q.sync_timeout != '0)
-  `NBF_ASSERT(EffectiveFallback,
-              committed_q.fallback >= IntervalFloor &&
+              $past(commit_request)
+              |-> committed_q.external == shadow_q.external && committed_q.align == shadow_q.align)
+  `NBF_ASSERT(EffectiveCurrentAtCommit, commit_request |-> effective_q == effective(shadow_q))
+  `NBF_ASSERT(CommitAlwaysCopies, $past(commit_request) |-> committed_q == $past(commit_settings))
+  `NBF_ASSERT(
+      EffectiveNonZero,
+      committed_q.events != '0 && committed_q.dead_time != '0 && committed_q.sync_timeout != '0)
+  `NBF_ASSERT(FallbackAboveFloor, committed_q.fallback >= IntervalFloor)
+  `NBF_ASSERT(FallbackAboveTrigger,
               committed_q.fallback >= TxIntervalW'(committed_q.t0_offset) + TriggerMargin)
 
   `NBF_ASSERT(RecordFiredMatchesFlags,
@@ -591,19 +602,17 @@ module nbf_tx_regs
   `NBF_ASSERT(LogClearKeepsPush, log_clear |=> log_count_q == LogCountW'($past(log_push)))
   `NBF_ASSERT(LostSaturates, log_lost_q == LostMax && !log_clear |=> log_lost_q == LostMax)
   // An empty log reads 0 in ERRLOG_HEAD as well as in ERRLOG_POP
-  `NBF_ASSERT(EmptyLogReadsZero,
-              !log_held && (reg_addr == TxRegErrLogHead || reg_addr == TxRegErrLogPop) |->
-              read_data == '0)
+  `NBF_ASSERT(
+      EmptyLogReadsZero,
+      !log_held && (reg_addr == TxRegErrLogHead || reg_addr == TxRegErrLogPop) |-> read_data == '0)
 
   for (genvar i = 0; i < TxNumCounters; i++) begin : g_counter_check
     `NBF_ASSERT(CounterNeverDecreases, !cnt_clear |=> cnt_value[i] >= $past(cnt_value[i]))
     `NBF_ASSERT(CounterStepsByOne, !cnt_clear |=> cnt_value[i] - $past(cnt_value[i]) <= CntW'(1))
     `NBF_ASSERT(CounterCounts,
-                !cnt_clear && cnt_inc[i] && cnt_value[i] != CntMax |=>
-                cnt_value[i] == $past(cnt_value[i]) + 1'b1)
+                cnt_inc[i] && !cnt_clear && cnt_value[i] != CntMax |=> $changed(cnt_value[i]))
     `NBF_ASSERT(CounterSaturates, cnt_value[i] == CntMax && !cnt_clear |=> cnt_value[i] == CntMax)
-    `NBF_ASSERT(CounterClearKeepsCount,
-                cnt_clear |=> cnt_value[i] == CntW'($past(cnt_inc[i])))
+    `NBF_ASSERT(CounterClearKeepsCount, cnt_clear |=> cnt_value[i] == CntW'($past(cnt_inc[i])))
   end
   for (genvar i = 0; i < TxNumIrqs; i++) begin : g_irq_check
     `NBF_ASSERT(IrqEventWins, irq_event[i] |=> irq_status_q[i])
