@@ -6,6 +6,7 @@ rtl/nbf_sync.sv
 rtl/nbf_fifo.sv
 rtl/nbf_crc32.sv
 rtl/nbf_tx_regs.sv
+rtl/nbf_tx_check.sv
 rtl/nbf_tx_fetch.sv
 rtl/nbf_tx_seq.sv
 rtl/nbf_tx_channel.sv
