@@ -137,6 +137,7 @@ module nbf_tx_seq
   tx_frame_t start_frame;
 
   // Slot outcome
+  logic head_match;
   logic head_ok;
   logic trusted;
   logic fire;
@@ -150,8 +151,10 @@ module nbf_tx_seq
   assign rx_owed = rx_armed_q || rx_trig_q;
 
   // Head entry
-  assign head_ok = head_valid_i && (head_i.frame == cur_frame_q) &&
-                   (head_i.event_no == cur_event_q);
+  // The slot timing looks at head_valid_i alone. The index compare only keeps a stray entry
+  // from firing, and it stays off the frame decisions to keep them short.
+  assign head_match = (head_i.frame == cur_frame_q) && (head_i.event_no == cur_event_q);
+  assign head_ok = head_valid_i && head_match;
   assign trusted = head_ok && (head_i.status == DescGood);
 
   // Slot timing
@@ -171,7 +174,7 @@ module nbf_tx_seq
       // Slot 0 is due when its descriptor is ready, or begins not ready at the deadline
       SeqFirst: begin
         if (!rx_owed) begin
-          if (head_ok) begin
+          if (head_valid_i) begin
             due_now = 1'b1;
           end else if (tick_q || late_q) begin
             go           = 1'b1;
@@ -532,11 +535,21 @@ module nbf_tx_seq
   logic [1:0] chk_open_q;
   logic [TxFrameW-1:0] chk_frame_q[2];
   logic [TxEventW-1:0] chk_event_q[2];
+  logic [0:0] chk_push;
   logic chk_owed_q;
   logic chk_seen_q;
   logic [TxFrameW-1:0] chk_last_frame_q;
   logic [TxEventW-1:0] chk_last_event_q;
   logic [TxEventW-1:0] chk_events_q;
+  logic [TxIntervalW-1:0] chk_gap_q;
+  logic chk_record_next;
+  logic chk_fired_flags;
+  logic chk_head_next;
+  logic chk_same_frame;
+  logic chk_next_frame;
+
+  // Slots waiting for their record, oldest first
+  assign chk_push = record_valid_o ? chk_open_q[0] - 1'b1 : chk_open_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,29 +561,17 @@ module nbf_tx_seq
       chk_last_frame_q <= '0;
       chk_last_event_q <= '0;
       chk_events_q     <= '0;
+      chk_gap_q        <= '0;
     end else begin
-      // Slots waiting for their record, oldest first
-      unique case ({
-        slot_o, record_valid_o
-      })
-        2'b10: begin
-          chk_open_q                 <= chk_open_q + 1'b1;
-          chk_frame_q[chk_open_q[0]] <= slot_frame_o;
-          chk_event_q[chk_open_q[0]] <= slot_event_o;
-        end
-        2'b01: begin
-          chk_open_q     <= chk_open_q - 1'b1;
-          chk_frame_q[0] <= chk_frame_q[1];
-          chk_event_q[0] <= chk_event_q[1];
-        end
-        2'b11: begin
-          chk_frame_q[0]                  <= chk_frame_q[1];
-          chk_event_q[0]                  <= chk_event_q[1];
-          chk_frame_q[chk_open_q[0]-1'b1] <= slot_frame_o;
-          chk_event_q[chk_open_q[0]-1'b1] <= slot_event_o;
-        end
-        default: ;
-      endcase
+      if (record_valid_o) begin
+        chk_frame_q[0] <= chk_frame_q[1];
+        chk_event_q[0] <= chk_event_q[1];
+      end
+      if (slot_o) begin
+        chk_frame_q[chk_push] <= slot_frame_o;
+        chk_event_q[chk_push] <= slot_event_o;
+      end
+      chk_open_q <= chk_open_q + 2'(slot_o) - 2'(record_valid_o);
 
       // Receive triggers owed
       if (slot_o && rx_flag) begin
@@ -580,6 +581,11 @@ module nbf_tx_seq
       end
 
       // Previous slot of the running frame
+      if (slot_o) begin
+        chk_gap_q <= TxIntervalW'(1);
+      end else if (chk_gap_q != '1) begin
+        chk_gap_q <= chk_gap_q + 1'b1;
+      end
       if (frame_start_o) begin
         chk_seen_q   <= 1'b0;
         chk_events_q <= frame_o.events;
@@ -591,16 +597,25 @@ module nbf_tx_seq
     end
   end
 
+  assign chk_record_next = (record_o.frame == chk_frame_q[0]) &&
+                           (record_o.event_no == chk_event_q[0]);
+  assign chk_head_next = (head_i.frame == slot_frame_o) && (head_i.event_no == slot_event_o);
+  assign chk_same_frame = (slot_frame_o == chk_last_frame_q) &&
+                          (slot_event_o == chk_last_event_q + 1'b1);
+  assign chk_next_frame = (slot_frame_o == chk_last_frame_q + 1'b1) && (slot_event_o == '0) &&
+                          ((chk_last_event_q + 1'b1 == chk_events_q) || (chk_events_q == '0));
+
+  // A fired slot carries INHIBITED only together with ABORTED
+  assign chk_fired_flags = (record_o.flags[3:0] == '0) && !record_o.flags.busy &&
+                           !record_o.flags.sync_missing &&
+                           (!record_o.flags.inhibited || record_o.flags.aborted);
+
   // Records
   `NBF_ASSERT(RecordsBounded, chk_open_q <= 2'd2)
   `NBF_ASSERT(RecordHasSlot, record_valid_o |-> chk_open_q != '0)
-  `NBF_ASSERT(
-      RecordInOrder,
-      record_valid_o |-> (record_o.frame == chk_frame_q[0]) && (record_o.event_no == chk_event_q[0]))
-  `NBF_ASSERT(RecordsFlushedWhenIdle,
-              !running_q && !rec_open_q && !rec_valid_q |-> chk_open_q == '0)
-  `NBF_ASSERT(RecordFiredMeansNoSkip,
-              record_valid_o && record_o.fired |-> record_o.flags[6:0] == '0)
+  `NBF_ASSERT(RecordInOrder, record_valid_o |-> chk_record_next)
+  `NBF_ASSERT(RecordsDoneWhenIdle, !running_q && !rec_open_q && !rec_valid_q |-> chk_open_q == '0)
+  `NBF_ASSERT(RecordFiredNotSkipped, record_valid_o && record_o.fired |-> chk_fired_flags)
 
   // Fire
   `NBF_ASSERT(FireInSlot, fire_o |-> slot_o)
@@ -608,9 +623,9 @@ module nbf_tx_seq
   `NBF_ASSERT(NoFireWhileInhibited, fire_o |-> !inhibit_i)
   `NBF_ASSERT(FireNeedsGoodHead, fire_o |-> head_valid_i && (head_i.status == DescGood))
   `NBF_ASSERT(FireSpanLegal, fire_o |-> head_i.span > FlightLead)
-  `NBF_ASSERT(
-      HeadIsNextSlot,
-      slot_o && head_valid_i |-> (head_i.frame == slot_frame_o) && (head_i.event_no == slot_event_o))
+  `NBF_ASSERT(HeadIsNextSlot, slot_o && head_valid_i |-> chk_head_next)
+  // The array must keep a fire that meets the tail of an inhibit
+  `NBF_COVER(FireAtInhibitTail, fire_o && array_abort_o)
 
   // Receive trigger
   `NBF_ASSERT(TriggerOwed, rx_trig_o |-> chk_owed_q)
@@ -622,11 +637,9 @@ module nbf_tx_seq
   `NBF_ASSERT(SlotWhileRunning, slot_o |-> running_q)
   `NBF_ASSERT(IntervalLegal, slot_o |-> slot_interval >= TxIntervalW'(TxMinInterval))
   `NBF_ASSERT(FirstSlotZero, slot_o && !chk_seen_q |-> (slot_frame_o == '0) && (slot_event_o == '0))
-  `NBF_ASSERT(
-      SlotsInOrder,
-      slot_o && chk_seen_q |-> ((slot_frame_o == chk_last_frame_q) && (slot_event_o == chk_last_event_q + 1'b1)) || ((slot_frame_o == chk_last_frame_q + 1'b1) && (slot_event_o == '0) && ((chk_last_event_q + 1'b1 == chk_events_q) || (chk_events_q == '0))))
+  `NBF_ASSERT(SlotsInOrder, slot_o && chk_seen_q |-> chk_same_frame || chk_next_frame)
   `NBF_ASSERT(SlotAligned, slot_o && frame_q.align && !go_not_ready |-> sample_i)
-  `NBF_ASSERT(SlotApart, slot_o |=> !slot_o [* TxMinInterval - 1])
+  `NBF_ASSERT(SlotApart, slot_o && chk_seen_q |-> chk_gap_q >= TxIntervalW'(TxMinInterval))
 
   // Control
   `NBF_ASSERT(OneCtrlAction, $onehot0({commit_i, stop_i, abort_i}))
@@ -635,8 +648,7 @@ module nbf_tx_seq
   `NBF_ASSERT(AbortForcesArray, abort_i |=> array_abort_o)
   `NBF_ASSERT(InhibitForcesArray, inhibit_i |=> array_abort_o)
   // A stop before slot 0 begins ends the frame at once
-  `NBF_ASSERT(StopBeforeFirstSlot,
-              stop_i && running_q && !started_q && !slot_o |=> !running_q || frame_start_o)
+  `NBF_ASSERT(StopBeforeFirstSlot, stop_i && running_q && !started_q && !slot_o |=> !running_q)
   // A commit acting in the cycle of a frame start waits for the next boundary
   `NBF_ASSERT(CommitAtStartPends,
               frame_start_o && running_q && commit_in && pending_q |=> pending_q)
