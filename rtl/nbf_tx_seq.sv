@@ -110,7 +110,9 @@ module nbf_tx_seq
   logic sync_edge_q;
   logic inhibit_prev_q;
   logic inhibit_rise;
-  logic array_abort_q;
+  logic abort_seen;
+  logic [1:0] abort_seen_q;
+  logic [1:0] inhibit_seen_q;
   logic sync_early_q;
   logic frame_done_q;
 
@@ -148,6 +150,7 @@ module nbf_tx_seq
 
   assign commit_in = commit_i && enable_i;
   assign inhibit_rise = inhibit_i && !inhibit_prev_q;
+  assign abort_seen = abort_i || inhibit_rise;
   assign rx_owed = rx_armed_q || rx_trig_q;
 
   // Head entry
@@ -263,7 +266,7 @@ module nbf_tx_seq
   // cycles before the last driven cycle.
   always_comb begin
     rec_now = rec_q;
-    if (rec_open_q && in_flight_q && (abort_i || inhibit_rise)) begin
+    if (rec_open_q && in_flight_q && abort_seen) begin
       rec_now.flags.aborted = 1'b1;
       if (inhibit_rise) begin
         rec_now.flags.inhibited = 1'b1;
@@ -315,6 +318,14 @@ module nbf_tx_seq
       rec_d.fired    = fire;
       rec_d.rx_trig  = rx_flag;
       rec_d.flags    = slot_flags;
+
+      // An abort seen in the two cycles before a fire applies in S + 1 or S
+      if (fire && (abort_seen_q != '0)) begin
+        rec_d.flags.aborted = 1'b1;
+      end
+      if (fire && (inhibit_seen_q != '0)) begin
+        rec_d.flags.inhibited = 1'b1;
+      end
       if (slot_last) begin
         final_d = 1'b1;
       end
@@ -442,7 +453,8 @@ module nbf_tx_seq
       sync_prev_q     <= 1'b0;
       sync_edge_q     <= 1'b0;
       inhibit_prev_q  <= 1'b0;
-      array_abort_q   <= 1'b0;
+      abort_seen_q    <= '0;
+      inhibit_seen_q  <= '0;
       sync_early_q    <= 1'b0;
       frame_done_q    <= 1'b0;
     end else begin
@@ -474,7 +486,8 @@ module nbf_tx_seq
       sync_prev_q    <= sync_i;
       sync_edge_q    <= sync_i && !sync_prev_q;
       inhibit_prev_q <= inhibit_i;
-      array_abort_q  <= inhibit_i || abort_i;
+      abort_seen_q   <= {abort_seen_q[0], abort_seen};
+      inhibit_seen_q <= {inhibit_seen_q[0], inhibit_rise};
       sync_early_q   <= early && running_q;
       frame_done_q   <= finish && !frame_start;
     end
@@ -512,7 +525,12 @@ module nbf_tx_seq
   assign slot_frame_o    = cur_frame_q;
   assign slot_event_o    = cur_event_q;
   assign fire_o          = fire;
-  assign array_abort_o   = array_abort_q;
+
+  // Array abort
+  // Each abort is held for the two cycles before its A, so a fire in A - 1 or A is cancelled
+  // by the array and a fire after A is not. A held inhibit keeps the array forced, but the hold
+  // drops in the cycle the synchronized level falls, where a slot may fire again.
+  assign array_abort_o   = (abort_seen_q != '0) || (inhibit_prev_q && inhibit_i);
   assign rx_trig_o       = rx_trig_q;
   assign rx_skip_o       = rx_skip_q;
   assign record_valid_o  = rec_valid_q;
@@ -624,8 +642,7 @@ module nbf_tx_seq
   `NBF_ASSERT(FireNeedsGoodHead, fire_o |-> head_valid_i && (head_i.status == DescGood))
   `NBF_ASSERT(FireSpanLegal, fire_o |-> head_i.span > FlightLead)
   `NBF_ASSERT(HeadIsNextSlot, slot_o && head_valid_i |-> chk_head_next)
-  // The array must keep a fire that meets the tail of an inhibit
-  `NBF_COVER(FireAtInhibitTail, fire_o && array_abort_o)
+  `NBF_COVER(FireAtInhibitTail, fire_o && inhibit_prev_q)
 
   // Receive trigger
   `NBF_ASSERT(TriggerOwed, rx_trig_o |-> chk_owed_q)
@@ -645,8 +662,9 @@ module nbf_tx_seq
   `NBF_ASSERT(OneCtrlAction, $onehot0({commit_i, stop_i, abort_i}))
   `NBF_ASSERT(NoSlotAtAbort, abort_i |-> !slot_o && !fire_o)
   `NBF_ASSERT(StartDropsHead, frame_start_o |=> !head_valid_i)
-  `NBF_ASSERT(AbortForcesArray, abort_i |=> array_abort_o)
-  `NBF_ASSERT(InhibitForcesArray, inhibit_i |=> array_abort_o)
+  `NBF_ASSERT(AbortForcesArray, abort_seen |=> array_abort_o [* 2])
+  `NBF_ASSERT(HeldInhibitForcesArray, inhibit_i ##1 inhibit_i |-> array_abort_o)
+  `NBF_ASSERT(FireAbortedByArray, fire_o && array_abort_o |=> rec_q.flags.aborted)
   // A stop before slot 0 begins ends the frame at once
   `NBF_ASSERT(StopBeforeFirstSlot, stop_i && running_q && !started_q && !slot_o |=> !running_q)
   // A commit acting in the cycle of a frame start waits for the next boundary
