@@ -56,7 +56,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # Self-checking tests
-test: test-py test-unit test-top faults
+test: test-py test-unit test-top faults test-pair
 
 test-py:
 	python3 dv/tests/check_header.py
@@ -68,6 +68,11 @@ test-unit:
 
 test-top:
 	dv/run_top.sh $(BUILD)/top dv/tests/top_tests.txt
+
+# Transmit block driving the receive block's trigger
+.PHONY: test-pair
+test-pair:
+	JOBS=$(or $(PAIR_JOBS),2) dv/run_pair.sh $(BUILD)/pair dv/tests/pair_tests.txt
 
 # Fifty seeds of the soak test, outside CI
 .PHONY: soak

@@ -1,0 +1,504 @@
+// Frames of both blocks linked by the receive trigger, with inhibit, bad descriptors and syncs
+
+class nbf_pair_test;
+  localparam int FireLatency = 4;
+  localparam int SyncLatency = 3;
+  // Cycles from the start of the external frame to its first sync. Event 0's descriptor is ready
+  // long before, at a read latency of 64 cycles.
+  localparam int FirstSync = 400;
+  localparam bit [1:0] Slverr = 2'b10;
+
+  virtual nbf_ctl_if ctl;
+  string name;
+  int seed;
+  int tx_nch;
+  nbf_rng rng;
+  nbf_model model;
+  nbf_adc_driver adc;
+  nbf_apb_driver rx_apb;
+  nbf_apb_driver tx_apb;
+  nbf_axi_mem rx_mem;
+  nbf_axi_mem tx_mem;
+  nbf_pair_monitor mon;
+  longint limit_cycles = 200_000;
+
+  // Scenario: segment 0 is the internal-mode frame, segment 1 the external one after the commit
+  bit align;
+  int t0_offset;
+  int fallback = 2600;
+  int sync_timeout = 1000;
+  int events[2];
+  int lengths[2];
+  bit [31:0] tx_base[2] = '{32'h0001_0000, 32'h0002_0000};
+  bit [31:0] tx_stride[2] = '{32'h100, 32'h200};
+  bit [31:0] rx_base[2] = '{32'h0010_0000, 32'h0020_0000};
+  bit [31:0] rx_stride[2] = '{32'h1000, 32'h800};
+  nbf_pair_event ev[2][8];
+  int first_b;
+  int inhibit_first;
+  int inhibit_count;
+  int early_syncs;
+  nbf_pair_slot slots[$];
+
+  // Error log entries of the transmit block
+  bit [15:0] rec_frame[$];
+  bit [15:0] rec_index[$];
+  bit [7:0] rec_flags[$];
+  bit rec_fired[$];
+  bit done;
+  int compared;
+
+  function new(virtual nbf_ctl_if ctl, virtual nbf_adc_if adc_vif, virtual nbf_apb_if rx_apb_vif,
+               virtual nbf_apb_if tx_apb_vif, virtual nbf_axi_if rx_axi_vif,
+               virtual nbf_axi_if tx_axi_vif, virtual nbf_axis_if axis_vif,
+               virtual nbf_pair_if pair_vif, string name, int seed, int tx_nch);
+    nbf_rng mem_rng = new(longint'(seed) + 1);
+    this.ctl = ctl;
+    this.name = name;
+    this.seed = seed;
+    this.tx_nch = tx_nch;
+    rng = new(longint'(seed));
+    model = new();
+    adc = new(adc_vif, rng.range(0, 1));
+    rx_apb = new(rx_apb_vif);
+    tx_apb = new(tx_apb_vif);
+    rx_mem = new(rx_axi_vif, mem_rng);
+    tx_mem = new(tx_axi_vif, mem_rng);
+    rx_mem.adc = adc;
+    tx_mem.adc = adc;
+    mon = new(pair_vif, axis_vif);
+  endfunction
+
+  // Plan
+
+  function nbf_table_spec rx_table(int length);
+    nbf_table_spec t = new(1, 1'b0, 0, NCH, rng.range(0, 6));
+    int step = (length - 1) / (t.segs + 1);
+    for (int sb = 0; sb < 2; sb++) begin
+      for (int s = 0; s < t.segs; s++) t.bnd[sb][s] = (s + 1) * step - rng.range(0, step / 2);
+      for (int i = 0; i < NCH; i++) begin
+        t.tau0[sb][i] = rng.range(1000, 6000);
+        t.unit[sb][i] = rng.range(1, 4);
+        t.dir[sb][i] = rng.range(0, 1) == 1;
+        t.weight[sb][i] = rng.range(1, 4095);
+        for (int s = 0; s < t.segs; s++) t.code[sb][s][i] = 2'(rng.range(0, 2));
+      end
+    end
+    return t;
+  endfunction
+
+  function int pick_other(int lo, int hi, int other);
+    int v;
+    do v = rng.range(lo, hi); while (v == other);
+    return v;
+  endfunction
+
+  function void plan();
+    int crc_event, axi_event, missing, late, early;
+
+    align = rng.range(0, 1) == 1;
+    t0_offset = rng.range(0, 400);
+    events[0] = rng.range(5, 7);
+    events[1] = rng.range(5, 6);
+    // A line and its gap fit in the shortest interval (2,400 cycles, 1,200 sample periods)
+    lengths[0] = rng.range(900, 1100);
+    lengths[1] = rng.range(800, 1000);
+    first_b = events[0] + rng.range(2, events[0] - 1);
+
+    for (int seg = 0; seg < 2; seg++) begin
+      for (int k = 0; k < events[seg]; k++) begin
+        ev[seg][k] = new();
+        ev[seg][k].interval = rng.range(2400, 2800);
+        if (align) ev[seg][k].interval &= ~1;
+        ev[seg][k].random_wave(rng, tx_nch);
+      end
+    end
+
+    // Damaged descriptors, in both repeats of the first frame
+    crc_event = rng.range(1, events[0] - 1);
+    axi_event = pick_other(1, events[0] - 1, crc_event);
+    ev[0][crc_event].bad_crc = 1'b1;
+    ev[0][axi_event].axi_error = 1'b1;
+    if (rng.chance(50)) ev[1][rng.range(0, events[1] - 1)].bad_format = 1'b1;
+
+    // The inhibit is lifted before the commit slot
+    inhibit_first = rng.range(2, first_b - 3);
+    inhibit_count = rng.range(2, 3);
+    if (inhibit_first + inhibit_count > first_b - 1) inhibit_count = first_b - 1 - inhibit_first;
+
+    missing = rng.range(1, events[1] - 2);
+    late = pick_other(1, events[1] - 1, missing);
+    early = rng.range(0, events[1] - 2);
+
+    for (int g = 0; g < first_b + events[1]; g++) begin
+      nbf_pair_slot s = new();
+      s.segment = g >= first_b;
+      s.frame = s.segment ? 0 : g / events[0];
+      s.index = s.segment ? g - first_b : g % events[0];
+      s.ev = ev[s.segment][s.index];
+      s.interval = s.ev.trusted() ? s.ev.interval : fallback;
+      s.length = lengths[s.segment];
+      s.flags[TxFlagCrc] = s.ev.bad_crc;
+      s.flags[TxFlagAxi] = s.ev.axi_error;
+      s.flags[TxFlagFormat] = s.ev.bad_format;
+      s.flags[TxFlagInhibited] = g >= inhibit_first && g < inhibit_first + inhibit_count;
+      if (s.segment) begin
+        if (s.index == missing) s.sync = SyncMissing;
+        else if (s.index == late) s.sync = SyncLate;
+        else s.sync = SyncOnTime;
+        s.sync_delay = s.sync == SyncLate ? rng.range(400, 900) : rng.range(0, 40);
+        s.flags[TxFlagSyncMissing] = s.sync == SyncMissing;
+        s.early_sync = s.index == early;
+        early_syncs += int'(s.early_sync);
+      end
+      s.skipped = s.flags != 0;
+      slots.push_back(s);
+    end
+
+    nbf_log::info($sformatf(
+                  "%0d slots: %0d events internal%s, commit before slot %0d, %0d events external, T0_OFFSET %0d",
+                  slots.size(), events[0], align ? " with ALIGN" : "", first_b, events[1], t0_offset));
+    foreach (slots[g])
+    nbf_log::info($sformatf(
+                  "slot %0d: frame %0d event %0d interval %0d flags 0x%02h%s",
+                  g,
+                  slots[g].frame,
+                  slots[g].index,
+                  slots[g].interval,
+                  slots[g].flags,
+                  slots[g].segment ? $sformatf(", sync %s +%0d", slots[g].sync.name(),
+                                               slots[g].sync_delay) : ""));
+  endfunction
+
+  function void load();
+    bit [63:0] words[$];
+    for (int seg = 0; seg < 2; seg++) begin
+      for (int k = 0; k < events[seg]; k++) begin
+        bit [31:0] addr = tx_base[seg] + 32'(k) * tx_stride[seg];
+        ev[seg][k].encode(model, k, words);
+        tx_mem.load(addr, words);
+        if (ev[seg][k].axi_error) tx_mem.resp_map[addr+8*7] = Slverr;
+        model.encode(rx_table(lengths[seg]), words);
+        rx_mem.load(rx_base[seg] + 32'(k) * rx_stride[seg], words);
+      end
+    end
+  endfunction
+
+  // Run
+
+  task reset();
+    ctl.rst_n = 1'b1;
+    #1;
+    ctl.rst_n = 1'b0;
+    fork
+      adc.run();
+      rx_mem.run();
+      tx_mem.run();
+      mon.run();
+      rx_apb.idle();
+      tx_apb.idle();
+    join_none
+    repeat (5) @(posedge ctl.clk);
+    #1;
+    ctl.rst_n = 1'b1;
+    repeat (4) @(ctl.cb);
+  endtask
+
+  task rx_frame(int seg);
+    rx_apb.write(RegFrameBase, rx_base[seg]);
+    rx_apb.write(RegFrameStride, rx_stride[seg]);
+    rx_apb.write(RegFrameLines, 32'(events[seg]));
+    rx_apb.write(RegFrameMode, (32'(NCH) << 16) | 32'd1);
+    rx_apb.write(RegFrameLength, 32'(lengths[seg]));
+  endtask
+
+  task tx_frame(int seg);
+    tx_apb.write(TxFrameBase, tx_base[seg]);
+    tx_apb.write(TxFrameStride, tx_stride[seg]);
+    tx_apb.write(TxFrameEvents, 32'(events[seg]));
+    tx_apb.write(TxFrameRepeat, seg == 0 ? 32'd0 : 32'd1);
+  endtask
+
+  task start_frames();
+    bit [31:0] status;
+    int polls = 0;
+    nbf_stim stim = new(limit_cycles / 2);
+
+    stim.fill_noise(rng, 2000);
+    adc.start(stim);
+    rx_apb.check(RegId, RxIdValue);
+    tx_apb.check(TxId, TxIdValue);
+
+    rx_apb.write(RegStuckRun, 32'd0);
+    rx_apb.write(RegWatchdog, 32'd0);
+    rx_frame(0);
+    rx_apb.write(RegCtrl, 32'h3);
+    do begin
+      rx_apb.read(RegStatus, status);
+      polls++;
+    end while (status[1:0] != 2'b11 && polls < 64);
+    if (status[1:0] != 2'b11) nbf_log::error("receive block not locked with a frame active");
+
+    tx_apb.write(TxT0Offset, 32'(t0_offset));
+    tx_apb.write(TxFallback, 32'(fallback));
+    tx_apb.write(TxSyncTimeout, 32'(sync_timeout));
+    tx_apb.write(TxRxTrigDefault, 32'd1);
+    tx_frame(0);
+    tx_apb.write(TxCtrl, 32'h3 | (32'(align) << 5));
+  endtask
+
+  // Both blocks take their second frame within one event interval. The receive block's next
+  // trigger then takes table 0 of its new frame, and the transmit block starts its new frame at
+  // the next slot boundary.
+  task commit_both(longint boundary);
+    rx_frame(1);
+    tx_frame(1);
+    rx_apb.write(RegCtrl, 32'h3);
+    tx_apb.write(TxCtrl, 32'h13 | (32'(align) << 5));
+    if (mon.cycle + 8 > boundary)
+      nbf_log::error($sformatf("commit done in cycle %0d, too close to the slot boundary %0d",
+                               mon.cycle, boundary));
+  endtask
+
+  function longint aligned(longint c);
+    return align ? mon.on_sample(c) : c;
+  endfunction
+
+  // Follow the slots through their receive triggers, place the inhibit, the commit and the syncs
+  // from the slot starts seen, and check every start whose cycle the plan fixes
+  task walk();
+    for (int g = 0; g < slots.size(); g++) begin
+      longint expected = slots[g].start;
+      longint deadline = expected >= 0 ? expected + FireLatency + t0_offset + 2 :
+          mon.cycle + 4 * longint'(fallback + sync_timeout);
+      longint started, due;
+      int interval = slots[g].interval;
+
+      while (mon.pulse_at.size() <= g && mon.cycle <= deadline) @(mon.tick);
+      if (mon.pulse_at.size() <= g) begin
+        nbf_log::error($sformatf("no receive trigger for slot %0d (frame %0d event %0d) by cycle %0d",
+                                 g, slots[g].frame, slots[g].index, deadline));
+        return;
+      end
+      started = mon.pulse_at[g] - FireLatency - t0_offset;
+      if (expected >= 0 && started != expected)
+        nbf_log::error($sformatf(
+                       "slot %0d (frame %0d event %0d) began in cycle %0d, expected %0d",
+                       g,
+                       slots[g].frame,
+                       slots[g].index,
+                       started,
+                       expected
+                       ));
+      due = started + interval;
+
+      if (g + 1 == inhibit_first) mon.drive(started + interval / 2, 1'b0, 1'b1);
+      if (g + 1 == inhibit_first + inhibit_count) mon.drive(started + interval / 2, 1'b0, 1'b0);
+      if (slots[g].early_sync) mon.sync_edge(started + interval / 3);
+      if (g + 1 == slots.size()) break;
+
+      if (g + 1 == first_b) begin
+        commit_both(due);
+        mon.sync_edge(due + FirstSync);
+        slots[g+1].start = aligned(due + FirstSync + SyncLatency);
+      end else if (slots[g+1].segment == 0) begin
+        slots[g+1].start = aligned(due);
+      end else if (slots[g+1].sync == SyncMissing) begin
+        slots[g+1].start = aligned(due + sync_timeout);
+      end else begin
+        mon.sync_edge(due - SyncLatency + slots[g+1].sync_delay);
+        slots[g+1].start = aligned(due + slots[g+1].sync_delay);
+      end
+    end
+  endtask
+
+  task drain_log();
+    bit [31:0] status, head, pop;
+    tx_apb.read(TxErrLogStatus, status);
+    repeat (int'(status[4:0])) begin
+      tx_apb.read(TxErrLogHead, head);
+      tx_apb.read(TxErrLogPop, pop);
+      if (!pop[31]) begin
+        nbf_log::error("transmit error log entry counted but POP not valid");
+        continue;
+      end
+      rec_frame.push_back(head[31:16]);
+      rec_index.push_back(head[15:0]);
+      rec_flags.push_back(pop[7:0]);
+      rec_fired.push_back(pop[8]);
+    end
+  endtask
+
+  task poll_log();
+    while (!done) begin
+      repeat (600) @(mon.tick);
+      drain_log();
+    end
+  endtask
+
+  task hang_watch();
+    while (mon.cycle < limit_cycles) @(mon.tick);
+    nbf_log::error($sformatf("test still running after %0d cycles", limit_cycles));
+    finish();
+  endtask
+
+  task run();
+    plan();
+    load();
+    reset();
+    fork
+      hang_watch();
+    join_none
+    start_frames();
+    fork
+      poll_log();
+    join_none
+    walk();
+    settle();
+    check();
+    finish();
+  endtask
+
+  // Wait for the last line's end-of-line beat and long enough to see a stray trigger
+  task settle();
+    longint last = mon.pulse_at.size() > 0 ? mon.pulse_at[$] : mon.cycle;
+    longint settle_at = last + 2 * longint'(lengths[0] + lengths[1] + Lag + 3) + fallback;
+    while (mon.cycle < settle_at) @(mon.tick);
+    done = 1'b1;
+    drain_log();
+  endtask
+
+  // Checks
+
+  task check_counter(nbf_apb_driver apb, bit [11:0] addr, int expected, string what);
+    bit [31:0] value;
+    apb.read(addr, value);
+    if (value != 32'(expected))
+      nbf_log::error($sformatf("%s reads %0d, expected %0d", what, value, expected));
+    else compared++;
+  endtask
+
+  task check();
+    int pulses = mon.pulse_at.size();
+    int lines = mon.eol_word.size();
+    int flagged[$];
+    int counts[TxCounters];
+    bit [31:0] value;
+
+    // Receive triggers against the plan
+    if (pulses != slots.size())
+      nbf_log::error($sformatf("%0d receive triggers, the plan has %0d slots", pulses, slots.size()));
+    for (int i = 0; i < pulses && i < slots.size(); i++) begin
+      if (mon.pulse_skip[i] != slots[i].skipped)
+        nbf_log::error($sformatf(
+                       "trigger %0d (frame %0d event %0d): rx_skip_o %0b, expected %0b (flags 0x%02h)",
+                       i,
+                       slots[i].frame,
+                       slots[i].index,
+                       mon.pulse_skip[i],
+                       slots[i].skipped,
+                       slots[i].flags
+                       ));
+      else compared++;
+    end
+
+    // One line per trigger, in order, TX_SKIPPED exactly on the skipped ones
+    if (lines != pulses)
+      nbf_log::error($sformatf("%0d end-of-line beats for %0d receive triggers", lines, pulses));
+    for (int i = 0; i < lines; i++) begin
+      bit [63:0] w = mon.eol_word[i];
+      bit skip = i < pulses ? mon.pulse_skip[i] : 1'b0;
+      bit [15:0] expected = skip ? 16'(1 << LineFlagTxSkipped) : 16'd0;
+      int length = i < slots.size() ? slots[i].length : 0;
+      if (w[15:0] != 16'(i))
+        nbf_log::error($sformatf("end-of-line beat %0d carries line number %0d", i, w[15:0]));
+      if (w[47:32] != expected)
+        nbf_log::error($sformatf(
+                       "line %0d: flags 0x%04h, expected 0x%04h (trigger with rx_skip_o %0b)",
+                       i,
+                       w[47:32],
+                       expected,
+                       skip
+                       ));
+      if (int'(w[30:16]) != length || mon.eol_data[i] != length)
+        nbf_log::error($sformatf(
+                       "line %0d: %0d beats delivered and %0d seen, expected %0d",
+                       i,
+                       w[30:16],
+                       mon.eol_data[i],
+                       length
+                       ));
+      compared++;
+    end
+
+    // Error log entries in slot order, each skipped one on the line of the same index
+    foreach (slots[g]) if (slots[g].flags != 0) flagged.push_back(g);
+    if (rec_frame.size() != flagged.size())
+      nbf_log::error($sformatf("%0d transmit error log entries, the plan has %0d flagged slots",
+                               rec_frame.size(), flagged.size()));
+    for (int k = 0; k < rec_frame.size() && k < flagged.size(); k++) begin
+      nbf_pair_slot s = slots[flagged[k]];
+      int g = flagged[k];
+      if (rec_frame[k] != 16'(s.frame) || rec_index[k] != 16'(s.index) || rec_flags[k] != s.flags ||
+          rec_fired[k] != !s.skipped) begin
+        nbf_log::error($sformatf(
+                       "error log entry %0d: frame %0d event %0d flags 0x%02h fired %0b, expected slot %0d: frame %0d event %0d flags 0x%02h fired %0b",
+                       k,
+                       rec_frame[k],
+                       rec_index[k],
+                       rec_flags[k],
+                       rec_fired[k],
+                       g,
+                       s.frame,
+                       s.index,
+                       s.flags,
+                       !s.skipped
+                       ));
+        continue;
+      end
+      if (!rec_fired[k] && (g >= lines || !mon.eol_word[g][32+LineFlagTxSkipped]))
+        nbf_log::error($sformatf("skipped slot %0d (frame %0d event %0d) has no line with TX_SKIPPED",
+                                 g, s.frame, s.index));
+      compared++;
+    end
+
+    // Counters of both blocks
+    foreach (slots[g]) begin
+      if (slots[g].skipped) counts[1]++;
+      else counts[0]++;
+      for (int f = 0; f < 8; f++) if (slots[g].flags[f]) counts[2+f]++;
+    end
+    counts[TxCntSyncEarly] = early_syncs;
+    for (int k = 0; k < TxCounters; k++)
+    check_counter(tx_apb, TxCntBase + 12'(4 * k), counts[k], $sformatf("transmit counter %0d", k));
+    check_counter(tx_apb, TxErrLogStatus, 0, "transmit ERRLOG_STATUS");
+    check_counter(rx_apb, RegCntBase, slots.size(), "receive CNT_LINES");
+    tx_apb.read(TxStatus, value);
+    if (value[0]) nbf_log::error("transmit frame still running at the end");
+    tx_apb.read(TxIrqStatus, value);
+    if (!value[0]) nbf_log::error("transmit FRAME_DONE not set at the end");
+    rx_apb.read(RegStatus, value);
+    if (value[2]) nbf_log::error("receive block still busy at the end");
+
+    if (lines == 0 || flagged.size() == 0 || rec_frame.size() == 0 || compared == 0)
+      nbf_log::error("nothing compared");
+    nbf_log::info($sformatf(
+                  "PAIR %0d triggers, %0d skipped, %0d lines, %0d error log entries, %0d checks",
+                  pulses,
+                  counts[1],
+                  lines,
+                  rec_frame.size(),
+                  compared
+                  ));
+  endtask
+
+  task finish();
+    if (nbf_log::errors == 0) begin
+      $display("TEST PASSED %s seed %0d", name, seed);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s seed %0d errors %0d", name, seed, nbf_log::errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+endclass

@@ -60,6 +60,7 @@ the accuracy of the steered lines with the scatterers on the array axis.
 | `rtl/` | the RTL, `nbf.f` file list, assertion macros, lint waivers |
 | `dv/tb/` | class-based top-level testbench, reference model, scoreboard, cover points |
 | `dv/unit/` | unit testbenches of the sample memory and the delay generator |
+| `dv/pair/` | pairing testbench, the transmit beamformer driving the receive trigger |
 | `dv/py/` | NumPy and SciPy companion: tables, coefficients, bit-exact model, accuracy |
 | `dv/tests/` | test list, fault campaign list, known failures, table and coefficient cases |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |

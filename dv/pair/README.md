@@ -1,0 +1,74 @@
+# Pairing testbench
+
+This testbench runs the transmit beamformer `nbf_tx_top` and the receive
+beamformer `nbf_top` side by side on one 96 MHz clock, with `rx_trig_o` on
+`trig_i` and `rx_skip_o` on `trig_skip_i`, as they sit together in the probe.
+Every transmit slot whose event has the receive-trigger flag sends one
+trigger, so the receive block must end exactly one line per slot, in slot
+order, and mark with `TX_SKIPPED` the lines whose slot did not fire. We check
+that this holds through inhibits, bad descriptors, late and missing syncs and a
+commit of both blocks.
+
+Both blocks are built small: 16 transmit elements, and 16 receive channels with
+2 beams. Each block has its own APB driver and AXI memory (`nbf_apb_driver`
+and `nbf_axi_mem` of the receive testbench, 64 cycles of read latency). The
+receive ADC driver plays noise on every channel, and `sample_i` is channel 0's
+valid, so the transmit block sees the receive block's sample grid.
+
+## Scenario
+
+`pair_frame` plans two transmit frames from its seed, and the receive block is
+committed with one table per event of each, so that receive line numbers follow
+transmit event numbers.
+
+| Part | Transmit block | Receive block |
+| --- | --- | --- |
+| first frame | internal mode, 5 to 7 events, repeated until the commit, `ALIGN` on half the seeds | `FRAME_LINES` equal to the event count, lines of 900 to 1,100 samples |
+| damage | one descriptor with a wrong CRC and one with `SLVERR` on word 7, both in every repeat | none |
+| inhibit | `inhibit_i` high from mid-interval over 2 or 3 slots | none |
+| commit | both blocks committed one after the other, a few cycles after a trigger | the next trigger takes table 0 of the new frame |
+| second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
+| syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
+
+Event intervals lie between 2,400 and 2,800 cycles (even with `ALIGN`),
+`FALLBACK_INTERVAL` is 2,600 and `T0_OFFSET` lies between 0 and 400, so every
+line and its 16-period gap end before the next trigger. The receive watchdog
+and the stuck check are off.
+
+The test follows the slots through the triggers it sees. From each slot start
+it places the inhibit edges, the commit and the next sync, and it works out the
+cycle in which the next slot must begin, which it then checks. The first slot
+of each frame is the exception: its start depends on the descriptor fetch, so
+only the first slot of the external frame is pinned, by a sync 400 cycles after
+its frame starts. The transmit error log is popped every 600 cycles.
+
+## Checks
+
+| Check | Expected |
+| --- | --- |
+| slot starts | every start after the first, from the previous start and interval, the sync and the sample grid |
+| triggers | one per slot, `rx_skip_o` exactly on the slots the plan skips |
+| end-of-line beats | one per trigger, line numbers 0, 1, 2 and so on, no flag but `TX_SKIPPED`, which is set exactly when the trigger had `rx_skip_o` |
+| line data | every line, skipped or not, delivers its full length in data beats |
+| error log | one entry per flagged slot in slot order, with its frame, event, flags and fired bit, and the line of the same index carries `TX_SKIPPED` when the slot did not fire |
+| counters | each transmit counter against the plan, `ERRLOG_STATUS` empty with nothing lost, receive `CNT_LINES` equal to the slots |
+| end | `FRAME_DONE` set, no frame running, receive block idle |
+
+A run with no end-of-line beat, no flagged slot or no error log entry fails.
+The interface `nbf_pair_if` also asserts that `rx_skip_o` is never high
+without `rx_trig_o` and that the trigger lasts one cycle, and the testbench
+asserts that no element drives both polarities.
+
+## Running
+
+```
+make test-pair
+dv/run_pair.sh build/pair dv/tests/pair_tests.txt
+```
+
+A single test runs from `build/pair/logs` as
+`../reduced/Vnbf_pair_tb +TEST=pair_frame +SEED=1`. `+VERBOSE` logs every
+trigger and end-of-line beat. The plan is printed at the start of each run.
+Tests that fail against the design are listed with their reasons in
+`dv/tests/pair_known_failures.txt`. `NBF_RTL_F` and `NBF_TX_RTL_F` replace
+the file lists of the two blocks.
