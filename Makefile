@@ -7,6 +7,7 @@ NCH_REDUCED  ?= 16
 NBEAM_REDUCED?= 2
 
 RTL_F        := rtl/nbf.f
+TX_F         := rtl/nbf_tx.f
 TB_F         := dv/tb/tb.f
 
 VERILATOR    ?= verilator
@@ -42,18 +43,25 @@ export MUTANT_CCACHE  ?= $(CCACHE_DIR)
 endif
 export NBF_VFLAGS ?= --output-groups 0
 
-# Lint: Verilator -Wall and slang on the product and the reduced build
+# Lint: Verilator -Wall and slang on the product and the reduced build of
+# both blocks
 lint:
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top \
 	  -GNCH=$(NCH_REDUCED) -GNBEAM=$(NBEAM_REDUCED)
 	slang -q -f $(RTL_F) --top nbf_top
 	slang -q -f $(RTL_F) --top nbf_top -G NCH=$(NCH_REDUCED) -G NBEAM=$(NBEAM_REDUCED)
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(TX_F) --top-module nbf_tx_top
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(TX_F) --top-module nbf_tx_top \
+	  -GNCH=$(NCH_REDUCED)
+	slang -q -f $(TX_F) --top nbf_tx_top
+	slang -q -f $(TX_F) --top nbf_tx_top -G NCH=$(NCH_REDUCED)
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys_tx.log -s syn/elab_tx.ys
 
 # Self-checking tests
 test: test-py test-unit test-top faults

@@ -494,8 +494,10 @@ file shows it from at most 3 cycles later.
      - ``ABORTED``
      - the fired event was aborted while in flight
 
-A slot with any of flags 0 to 6 was skipped. A slot with any flag is flagged,
-goes into the error log and is counted in ``CNT_SKIPPED`` or ``CNT_ABORTED``.
+A skipped slot has at least one of flags 0 to 6. A slot that fired can carry
+only ``ABORTED``, together with ``INHIBITED`` when an inhibit caused the abort,
+so the fired bit of the record, not the flags, tells the two apart. A slot with
+any flag is flagged and goes into the error log.
 
 APB4 register file
 ------------------

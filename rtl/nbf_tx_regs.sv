@@ -590,7 +590,13 @@ module nbf_tx_regs
               committed_q.fallback >= TxIntervalW'(committed_q.t0_offset) + TriggerMargin)
 
   `NBF_ASSERT(RecordFiredMatchesFlags,
-              record_valid_i |-> record_i.fired == (record_i.flags[6:0] == '0))
+              record_valid_i |-> record_i.fired == !(record_i.flags.not_ready ||
+              record_i.flags.crc || record_i.flags.axi || record_i.flags.format ||
+              record_i.flags.busy || record_i.flags.sync_missing ||
+              (record_i.flags.inhibited && !record_i.flags.aborted)))
+  `NBF_ASSERT(InhibitedFireAborted,
+              record_valid_i && record_i.fired && record_i.flags.inhibited |->
+              record_i.flags.aborted)
   `NBF_ASSERT(LastRecordTaken, record_valid_i |=> last_valid_q && last_q == $past(record_i))
 
   `NBF_ASSERT(LogCountBounded, log_count_q <= LogFull)
