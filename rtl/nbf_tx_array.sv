@@ -86,6 +86,9 @@ module nbf_tx_array
     `NBF_ASSERT(FireReservedClear, fire_i |-> elements_i[e].reserved == '0)
   end
 
+  // Every driven cycle counts as busy
+  `NBF_ASSERT(DriveIsBusy, |(tx_pos_o | tx_neg_o | tx_clamp_o) |-> busy_o)
+
   // The sequencer skips a slot while a clamp is pending
   `NBF_ASSERT(NoFireWhileClamping, fire_i |-> !clamp_pending_o)
 

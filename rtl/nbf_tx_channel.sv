@@ -194,6 +194,28 @@ module nbf_tx_channel
   `NBF_ASSERT(DriveInEvent, (pos_q || neg_q || clamp_q) |-> (wave_out_q || abort_clamp_q))
   `NBF_ASSERT(AbortClampShown, abort_clamp_q |-> clamp_q)
 
+  // Abort clamp from A exactly for an element that would show a waveform cycle in A,
+  // whatever level that cycle has
+  `NBF_ASSERT(ClampWhenInWave,
+              abort_i && !clamp_running && level_on_q && (abort_clamp_i != '0) |=> abort_clamp_q)
+  `NBF_ASSERT(OffWhenNotInWave,
+              abort_i && !clamp_running && !level_on_q |=> !(pos_q || neg_q || clamp_q))
+  `NBF_ASSERT(ClampCountKept,
+              clamp_running && (abort_i || !start_i)
+              |=> abort_clamp_q && (clamp_left_q == $past(clamp_left_q) - 1'b1))
+
+  // The interlock shows off for one cycle in place of the opposite polarity
+  `NBF_ASSERT(InterlockPosNeg,
+              !abort_i && !start_i && !clamp_running && level_on_q && (level_q == LevelNeg) && pos_q
+              |=> !(pos_q || neg_q || clamp_q))
+  `NBF_ASSERT(InterlockNegPos,
+              !abort_i && !start_i && !clamp_running && level_on_q && (level_q == LevelPos) && neg_q
+              |=> !(pos_q || neg_q || clamp_q))
+
+  // A pending clamp shows now or, when the abort is raised in this cycle, in the next one
+  `NBF_ASSERT(PendingShowsClamp, clamp_pending_o && !abort_clamp_q |=> abort_clamp_q)
+  `NBF_ASSERT(ClampIsPending, abort_clamp_q |-> clamp_pending_o)
+
   // Sequencer rules: a start comes to an idle channel, and a clamp never meets a waveform
   `NBF_ASSERT(StartWhenIdle,
               start_i |-> !(delay_on_q || play_q || level_on_q || wave_out_q || abort_clamp_q))
