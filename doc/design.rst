@@ -93,7 +93,10 @@ load at the tick and so hold for a whole sample period.
 ``act_cfg`` holds the settings of the last activated line and loads at the
 activate tick. The ingest registers the ADC words once before it counts
 periods, so line control registers ``trig_i`` once as well, and a trigger
-lands in the sample period of the words beside it at the ports. ``health_swap`` is a one-cycle pulse at the tick of every swap
+lands in the sample period of the words beside it at the ports.
+``trig_skip_i`` is registered beside it, and ``nbf_line_trigger`` keeps its
+phase 0 level, so the qualifier of a trigger counted at a tick is the OR of
+its two levels in that sample period. ``health_swap`` is a one-cycle pulse at the tick of every swap
 period.
 
 Ingest outputs
@@ -214,6 +217,20 @@ and ``w + 18``, for example, the line of ``w`` gets the retirement at ``w +
 16`` in its retired run and the empty line of ``w + 17`` in its empty run, and
 the line of ``w + 18`` takes the next entry.
 
+A trigger with the skip qualifier puts ``TX_SKIPPED`` into the flags of its
+new entry and nowhere else, so the line it cuts or empties keeps its own
+flags, and a retirement, which builds its entry or joins a run without a
+trigger, never carries it. Line control keeps the qualifier of the newest
+triggered line in ``cut_skip_q``, beside the copies of its ``w0`` and length.
+When a trigger empties that line and it joins the empty run of the entry
+before it, the qualifier is ORed into the run's ``empty_skipped`` bit, and
+``nbf_line_records`` adds ``TX_SKIPPED`` to the flags of every line of the
+empty run when that bit is set. A count has room for one set of flags, and
+unlike the table flags of a retired run the qualifier must not be lost on a
+marked line, so the run keeps the OR. A line made empty that keeps an entry of
+its own keeps its own ``TX_SKIPPED``. The merge counter of the stream output
+ORs ``TX_SKIPPED`` like every other flag.
+
 The retired run also keeps the table flags of its lines, taken from the
 rejected table that each retirement drops. We keep only the flags that every
 line of the run has (the first retirement sets them, each later one ANDs its
@@ -321,7 +338,7 @@ every Verilator test.
      - Depth
    * - ``regs_counters``
      - ``nbf_regs``
-     - The 15 event counters at their full 32 bits and the 16-bit lost count
+     - The 16 event counters at their full 32 bits and the 16-bit lost count
        of the error log step by at most one, hold at their top value and
        never wrap. A clear with an event leaves 1. A counter stepping to
        0xFFFFFFFF sets ``COUNTER_SAT``. Counter events and clears match the

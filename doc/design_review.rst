@@ -253,3 +253,20 @@ Later findings
        top level. A run of the trigger unit alone, not kept, gave no
        retirement in 1,000 periods before the fix and 10 after it
      - passes in that run
+   * - The companion transmit beamformer skips an event for an inhibit or a
+       late sync and gives no trigger for it. Every later receive line then
+       takes a line number one lower than its transmit event, and nothing at
+       the receive side shows where the two counts parted.
+     - major
+     - The transmit side pulses ``trig_i`` for every event slot and marks
+       the skipped ones with the new input ``trig_skip_i``, taken exactly
+       like ``trig_i``. A marked line is processed as usual and ends with
+       ``TX_SKIPPED`` (flag 13), which the end-of-line beat, ``LAST_STATUS``,
+       the error log, ``CNT_TX_SKIPPED`` (0x0CC) and ``LINE_DAMAGED`` show.
+       The flag belongs to the marked trigger's own line only, an ignored
+       trigger gives nothing, a retired line never carries it, and lines
+       made empty in one run share it.
+     - ``skip_normal``, ``skip_cut``, ``skip_ignored``, ``skip_watchdog``,
+       ``skip_stream``, ``soak`` with ``+SKIPS=30``, cover points
+       ``C_FlagTxSkipped``, ``C_TxSkippedCut`` and ``C_TxSkippedExact``
+     - passes

@@ -147,6 +147,23 @@ disabled in ``CH_ENABLE`` are written and checked like the others.
 Triggers
 --------
 
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``trig_i``
+     - in
+     - 1
+     - trigger, a pulse of at least one cycle per transmit event
+   * - ``trig_skip_i``
+     - in
+     - 1
+     - skip qualifier of the trigger in the same sample period (tie low when
+       unused)
+
 ``trig_i`` is a pulse of at least one cycle. A rising level seen in either
 cycle of sample period ``p`` is a trigger at write index ``w0 = p``, the index
 of the first echo sample of the line. Two pulses within one sample period
@@ -155,6 +172,35 @@ locked and a frame is active (see frames below), and not in the first sample
 period after the lock (write index 0), whose line would need a tap before the
 first written sample. Triggers at other times are
 ignored and produce nothing.
+
+``trig_skip_i`` marks a trigger for a transmit event that was skipped. A
+companion transmit beamformer pulses ``trig_i`` for every event slot, also for
+an event it had to skip (an inhibit or a late sync), and raises
+``trig_skip_i`` with that pulse, so that the receive line numbers keep
+following the transmit event numbers. The qualifier is taken exactly like
+``trig_i``, registered in the same way: a high level in either cycle of the
+sample period in which a trigger is counted marks that trigger. Its level in
+other sample periods, also in the next period while a trigger pulse is still
+high, does not count. The qualifier has no meaning without a trigger. It is
+ignored in a period without a trigger and together with an ignored trigger,
+so it never starts, cuts or retires a line, never takes a line number and
+never stops the watchdog. With ``trig_skip_i`` tied low the block behaves as
+if the port did not exist.
+
+The line of a marked trigger is processed like any other line: it takes the
+next line number and table index, cuts or empties the line before it by the
+rules below, fetches and applies its table, computes and sends its data beats
+and ends with one end-of-line beat. That beat carries the line flag
+``TX_SKIPPED`` beside any other flag of the line, so the line counts as
+damaged. The flag belongs to the line of the marked trigger only:
+
+- a marked trigger that cuts or empties the line before it leaves that line
+  with its own flags (``ABORTED``, or ``ABORTED`` and ``EMPTY``),
+- a marked line that a later trigger cuts or empties keeps ``TX_SKIPPED``
+  beside ``ABORTED`` or ``ABORTED`` and ``EMPTY``,
+- a line retired by the watchdog has no trigger and never carries
+  ``TX_SKIPPED``, also when it is counted with a marked line (see Watchdog),
+- an ignored trigger gives no line, marked or not.
 
 Lines
 -----
@@ -174,7 +220,8 @@ way carries the ``ABORTED`` flag. An invalid line has no output to cut, so it
 keeps only its own flags.
 When ``L'`` is zero or less the line is empty. An empty line never swaps, its
 table fetch is cancelled if it has one, and it produces exactly one
-end-of-line beat with flags ``ABORTED`` and ``EMPTY``. The same rule applies
+end-of-line beat with flags ``ABORTED`` and ``EMPTY`` (and ``TX_SKIPPED`` for
+a marked trigger, see Triggers). The same rule applies
 to a line that has not reached its swap yet, so any number of triggers in
 consecutive sample periods give that many empty lines and then one real line.
 
@@ -189,6 +236,15 @@ lines between their trigger and their end-of-line record are kept in order in
 a line queue of 32 entries. A non-empty line takes an entry of its own, and
 empty and retired lines are counted with the line before them, so at most 30
 entries are ever in use.
+
+The lines made empty one after the other and counted with the same line share
+one set of flags: ``ABORTED`` and ``EMPTY``, and ``TX_SKIPPED`` when the
+trigger of any of them was marked with ``trig_skip_i``. A marked line made
+empty therefore always reports ``TX_SKIPPED``. An unmarked line made empty
+reports it only when it shares such a run with a marked one, which takes at
+least three triggers in a row, each within ``GAP`` periods of the one before,
+with the qualifier on some and not on others. A line made empty with no
+earlier line left in the queue keeps an entry and flags of its own.
 
 The end-of-line record of a line triggered at ``w0`` with length ``L`` leaves
 line control no later than in sample period ``w0 + L + LAG + 3``. The line's
@@ -518,7 +574,8 @@ are low, also right after reset. ``m_axis_tdata_o`` is undefined then.
 in use. The output FIFO holds 32 beats. End-of-line records wait in a line
 status queue of 8 entries. When that queue is full, further records are merged
 into one counter that keeps the first line number, the count and the OR of
-the flags, and one end-of-line beat per counted line is sent with consecutive
+the flags (``TX_SKIPPED`` included, like every flag), and one end-of-line beat
+per counted line is sent with consecutive
 line numbers once the queue has room. Merged beats report 0 samples
 delivered. The merge counter holds up to 2^24 - 1 lines, so a single stall
 of the stream must end before that many lines end behind a full queue (0.35 s
@@ -596,9 +653,15 @@ stream.
    * - 12
      - ``CHANNEL_FAULT``
      - a channel of the aperture was stuck or misaligned within the window
+   * - 13
+     - ``TX_SKIPPED``
+     - the line's trigger was marked with ``trig_skip_i`` (a skipped
+       transmit event)
 
 A line with any of flags 0 to 4 or 6 is invalid and has no data beats. A line
 with any flag is damaged. A line with no flag is bit-exact to the rules above.
+``TX_SKIPPED`` leaves the data as it is: a valid line whose only flag is
+``TX_SKIPPED`` is bit-exact too. Bits 15:14 of the flags are 0.
 The window of a line runs from write index ``w0`` to the write index in which
 its last output is computed (``w0 + L' - 1 + LAG``). An invalid line's window
 ends at its swap, and an empty or retired line has none. ``CHANNEL_SAT`` and
@@ -621,7 +684,9 @@ retired behind one line, while its end-of-line record is still in line
 control, are counted in that line's queue entry with a single set of table
 flags, which holds only the flags that all of them have. For example, two
 lines retired behind a long line, the first after a ``TABLE_AXI`` rejection and
-the second with a good table, both end with ``MISSING_TRIGGER`` alone.
+the second with a good table, both end with ``MISSING_TRIGGER`` alone. A
+retired line never carries ``TX_SKIPPED``, also when the line it is counted
+with was marked by ``trig_skip_i``.
 
 A retirement never comes sooner than ``GAP`` sample periods after the last
 counted trigger. With ``WATCHDOG`` below 16, the first retirement after a
@@ -837,7 +902,7 @@ completes, which is the setup phase out of reset.
      - ``ERRLOG_POP``
      - RO, read pops
      - 0
-     - 15:0 line number; 28:16 flags 12:0 of the entry; 31 entry valid
+     - 15:0 line number; 29:16 flags 13:0 of the entry; 31 entry valid
    * - 0x084
      - ``ERRLOG_STATUS``
      - RO
@@ -855,12 +920,12 @@ completes, which is the setup phase out of reset.
      - 0
      - write 1 to bit 0 clears all counters; write 1 to bit 1 empties the
        error log and clears its overflow flag and lost count (reads 0)
-   * - 0x090 - 0x0C8
+   * - 0x090 - 0x0CC
      - counters
      - RO
      - 0
-     - ``CNT_LINES``, ``CNT_DAMAGED``, then one per flag 0 to 12 in bit order
-       (``CNT_TABLE_CRC`` at 0x098 to ``CNT_CHANNEL_FAULT`` at 0x0C8)
+     - ``CNT_LINES``, ``CNT_DAMAGED``, then one per flag 0 to 13 in bit order
+       (``CNT_TABLE_CRC`` at 0x098 to ``CNT_TX_SKIPPED`` at 0x0CC)
    * - 0x100 - 0x1FC
      - ``COEF[64]``
      - RW shadow
@@ -878,7 +943,9 @@ stream port and acts on it in the next cycle (its event cycle). Counters, log,
 ``LAST_STATUS`` and interrupt status read the new values from the cycle after
 that. Each beat is counted in ``CNT_LINES`` and in the counter of
 each of its flags, and a beat with any flag is also counted in
-``CNT_DAMAGED``. The counters saturate at 0xFFFFFFFF and never wrap. A counter
+``CNT_DAMAGED``. ``CNT_TX_SKIPPED`` (0x0CC) therefore counts the end-of-line
+beats of lines whose trigger was marked by ``trig_skip_i``, and the offsets
+0x0D0 to 0x0FC stay unmapped. The counters saturate at 0xFFFFFFFF and never wrap. A counter
 clear in the same cycle as a counted beat leaves that counter at 1.
 
 An error log entry is written for every damaged line. The log holds 16
@@ -895,7 +962,8 @@ log clear in the same cycle as a new entry leaves just that entry.
    * - 0 ``LINE_DONE``
      - every end-of-line beat
    * - 1 ``LINE_DAMAGED``
-     - an end-of-line beat with any flag
+     - an end-of-line beat with any flag. ``TX_SKIPPED`` raises this bit
+       and no bit of its own
    * - 2 ``TABLE_ERROR``
      - an end-of-line beat with ``TABLE_CRC``, ``TABLE_AXI`` or
        ``TABLE_FORMAT``

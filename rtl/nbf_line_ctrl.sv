@@ -31,6 +31,7 @@ module nbf_line_ctrl
     input  logic                         phase_i,
     input  logic          [   WidxW-1:0] period_i,
     input  logic                         trig_i,
+    input  logic                         trig_skip_i,
     input  logic                         tf_busy_i,
     input  logic                         tf_hdr_seen_i,
     input  logic          [  WordsW-1:0] tf_remaining_i,
@@ -85,11 +86,14 @@ module nbf_line_ctrl
     logic format;
   } table_errors_t;
 
-  // What the records of an entry are made of: its own flags, then the retired run and the empty run
+  // What the records of an entry are made of: its own flags, then the retired run and the empty run.
+  // The empty run has one TX_SKIPPED for all its lines, set when any of their triggers had the
+  // skip qualifier.
   typedef struct packed {
     logic [RepW-1:0] missing_run;
     table_errors_t missing_errors;
     logic [RepW-1:0] empty_run;
+    logic empty_skipped;
     line_flags_t flags;
   } entry_status_t;
 
@@ -166,6 +170,7 @@ module nbf_line_ctrl
 
   // Cycle decisions
   logic trig_event;
+  logic trig_skip;
   logic retire_event;
   logic swap_due;
   logic swap_good;
@@ -195,6 +200,8 @@ module nbf_line_ctrl
   // queue mux out of the cut arithmetic
   logic [WidxW-1:0] cut_w0_q;
   logic [LenW-1:0] cut_length_q;
+  // and of its skip qualifier, which an empty line hands on to the empty run it joins
+  logic cut_skip_q;
   logic cut_folded;
   logic cut_done;
   entry_t new_entry;
@@ -318,6 +325,8 @@ module nbf_line_ctrl
                         (queue_q[tail_prev_idx].status.empty_run != RepMax);
           if (empty_merge) begin
             queue_d[tail_prev_idx].status.empty_run = queue_q[tail_prev_idx].status.empty_run + 1'b1;
+            queue_d[tail_prev_idx].status.empty_skipped = queue_q[tail_prev_idx].status.empty_skipped |
+                                                          cut_skip_q;
             push_ptr = tail_q - 1'b1;
             if (swap_ptr_d == tail_q) begin
               swap_ptr_d = push_ptr;
@@ -349,6 +358,8 @@ module nbf_line_ctrl
         new_entry.line_no      = next_line;
         new_entry.w0           = period_q;
         new_entry.swap_pending = 1'b1;
+        // The qualifier belongs to the new line, never to the line it cuts or empties
+        new_entry.status.flags.tx_skipped = trig_skip;
         if (pend_head.valid) begin
           new_entry.cfg                       = pend_head.cfg;
           new_entry.addr                      = pend_head.addr;
@@ -452,6 +463,7 @@ module nbf_line_ctrl
       swap_ready_q      <= '0;
       cut_w0_q          <= '0;
       cut_length_q      <= '0;
+      cut_skip_q        <= 1'b0;
       cut_q             <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
@@ -466,6 +478,7 @@ module nbf_line_ctrl
       if (phase_i && trig_event) begin
         cut_w0_q     <= period_q;
         cut_length_q <= new_entry.cfg.length;
+        cut_skip_q   <= trig_skip;
       end
       cut_q             <= cut_d;
       queue_q           <= queue_d;
@@ -490,6 +503,7 @@ module nbf_line_ctrl
       .phase_i            (phase_i),
       .period_i           (period_i),
       .trig_i             (trig_i),
+      .trig_skip_i        (trig_skip_i),
       .retire_room_i      (retire_room),
       .table_take_i       (table_take || fetch_take),
       .frame_active_o     (frame_active),
@@ -500,6 +514,7 @@ module nbf_line_ctrl
       .table_addr_next_o  (table_addr_next),
       .table_step_o       (table_step),
       .trig_event_o       (trig_event),
+      .trig_skip_o        (trig_skip),
       .retire_event_o     (retire_event),
       .next_line_o        (next_line)
   );
@@ -569,6 +584,7 @@ module nbf_line_ctrl
       .head_missing_i      (queue_q[head_idx].status.missing_run),
       .head_missing_flags_i(head_missing_flags),
       .head_empty_i        (queue_q[head_idx].status.empty_run),
+      .head_empty_skipped_i(queue_q[head_idx].status.empty_skipped),
       .queue_empty_i       (head_q == tail_q),
       .next_line_i         (next_line),
       .pop_o               (head_pop),
@@ -653,7 +669,8 @@ module nbf_line_ctrl
               (swap_ready_q[swap_idx] == (swap_pending && ((period_q - swap_w0) >= SwapLead))))
   `NBF_ASSERT(CutCopyMatches,
               !last_trig_valid_q ||
-              ((cut_w0_q == queue_q[cut_idx].w0) && (cut_length_q == queue_q[cut_idx].cfg.length)))
+              ((cut_w0_q == queue_q[cut_idx].w0) && (cut_length_q == queue_q[cut_idx].cfg.length) &&
+               (cut_skip_q == queue_q[cut_idx].status.flags.tx_skipped)))
   `NBF_ASSERT(CutHeldAtTick, !(phase_i && locked_i && last_trig_valid_q) || (cut_q == cut_d))
   `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
@@ -679,6 +696,8 @@ module nbf_line_ctrl
   `NBF_ASSERT(
       RunErrorsNeedRun,
       !head_ready || (queue_q[head_idx].status.missing_run != '0) || (queue_q[head_idx].status.missing_errors == '0))
+  `NBF_ASSERT(EmptySkipNeedsRun,
+              !head_ready || (queue_q[head_idx].status.empty_run != '0) || !queue_q[head_idx].status.empty_skipped)
   `NBF_ASSERT(TailRunsEmptyFree,
               (queue_count == '0) || (queue_q[tail_last_idx].status.empty_run == '0))
 

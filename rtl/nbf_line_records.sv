@@ -3,8 +3,8 @@
 // An entry stands for its own line, then a run of retired lines and then a run
 // of empty lines. Once the head entry is done we send it in phase 0 as one
 // record, or as two when it has both runs, because a record carries one set of
-// repeat flags. The record is held for the token that line timing loads at the
-// tick.
+// repeat flags. The lines of the empty run share one TX_SKIPPED. The record is
+// held for the token that line timing loads at the tick.
 module nbf_line_records
   import nbf_pkg::*;
 #(
@@ -22,6 +22,7 @@ module nbf_line_records
     input  logic        [ RepW-1:0] head_missing_i,
     input  line_flags_t             head_missing_flags_i,
     input  logic        [ RepW-1:0] head_empty_i,
+    input  logic                    head_empty_skipped_i,
     input  logic                    queue_empty_i,
     input  logic        [LineW-1:0] next_line_i,
     output logic                    pop_o,
@@ -37,9 +38,10 @@ module nbf_line_records
   line_flags_t empty_flags;
 
   always_comb begin
-    empty_flags         = '0;
-    empty_flags.aborted = 1'b1;
-    empty_flags.empty   = 1'b1;
+    empty_flags            = '0;
+    empty_flags.aborted    = 1'b1;
+    empty_flags.empty      = 1'b1;
+    empty_flags.tx_skipped = head_empty_skipped_i;
   end
 
   always_comb begin

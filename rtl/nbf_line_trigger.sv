@@ -2,7 +2,8 @@
 //
 // We hold the active frame and the index of the next table, count the triggers
 // that start lines and retire the pending line when the watchdog runs out. Each
-// trigger or retirement takes the next line number. The queue side tells us
+// trigger or retirement takes the next line number. The skip qualifier is taken
+// like the trigger and goes with the trigger it marks. The queue side tells us
 // whether a retirement has room and when a line takes the table index.
 module nbf_line_trigger
   import nbf_pkg::*;
@@ -21,6 +22,7 @@ module nbf_line_trigger
     input  logic                     phase_i,
     input  logic      [   WidxW-1:0] period_i,
     input  logic                     trig_i,
+    input  logic                     trig_skip_i,
     input  logic                     retire_room_i,
     input  logic                     table_take_i,
     output logic                     frame_active_o,
@@ -31,6 +33,7 @@ module nbf_line_trigger
     output logic      [AxiAddrW-1:3] table_addr_next_o,
     output logic                     table_step_o,
     output logic                     trig_event_o,
+    output logic                     trig_skip_o,
     output logic                     retire_event_o,
     output logic      [   LineW-1:0] next_line_o
 );
@@ -62,6 +65,9 @@ module nbf_line_trigger
   logic trig_q;
   logic trig_prev_q;
   logic trig_seen_q, trig_seen_d;
+  // Skip qualifier, registered like the trigger, and its level in phase 0
+  logic trig_skip_q;
+  logic skip_seen_q, skip_seen_d;
   logic past_first_q;
   logic [WatchdogW-1:0] watchdog_q, watchdog_d;
   logic [WatchdogW-1:0] watchdog_last_q;
@@ -99,6 +105,7 @@ module nbf_line_trigger
     frame_last_d   = frame_last_q;
     table_d        = table_q;
     trig_seen_d    = trig_seen_q;
+    skip_seen_d    = skip_seen_q;
     watchdog_d     = watchdog_q;
     quiet_d        = quiet_q;
     trig_event     = 1'b0;
@@ -138,8 +145,10 @@ module nbf_line_trigger
 
     if (!phase_i) begin
       trig_seen_d = trig_counted;
+      skip_seen_d = trig_skip_q;
     end else begin
       trig_seen_d = 1'b0;
+      skip_seen_d = 1'b0;
 
       trig_event  = (trig_seen_q || trig_rise) && trig_allowed && frame_active_d;
       if (trig_event) begin
@@ -206,6 +215,8 @@ module nbf_line_trigger
       trig_q         <= 1'b0;
       trig_prev_q    <= 1'b0;
       trig_seen_q    <= 1'b0;
+      trig_skip_q    <= 1'b0;
+      skip_seen_q    <= 1'b0;
       watchdog_q     <= '0;
       quiet_q        <= QuietMin;
       next_line_q    <= '0;
@@ -218,6 +229,8 @@ module nbf_line_trigger
       trig_q         <= trig_i;
       trig_prev_q    <= trig_q;
       trig_seen_q    <= trig_seen_d;
+      trig_skip_q    <= trig_skip_i;
+      skip_seen_q    <= skip_seen_d;
       watchdog_q     <= watchdog_d;
       quiet_q        <= quiet_d;
       if (trig_event || retire_event) begin
@@ -234,6 +247,8 @@ module nbf_line_trigger
   assign table_addr_next_o   = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
   assign table_step_o        = table_step_q;
   assign trig_event_o        = trig_event;
+  // A high level in either cycle of the sample period marks the trigger counted at its tick
+  assign trig_skip_o         = skip_seen_q || trig_skip_q;
   assign retire_event_o      = retire_event;
   assign next_line_o         = next_line_q;
 

@@ -104,7 +104,7 @@ package nbf_pkg;
   localparam logic [11:0] RegCurrent = 12'h088;
   localparam logic [11:0] RegCounterClear = 12'h08C;
   localparam logic [11:0] RegCntBase = 12'h090;
-  localparam int unsigned NumCounters = 15;
+  localparam int unsigned NumCounters = 16;
   localparam logic [11:0] RegCoefBase = 12'h100;
 
   // Segment code
@@ -125,7 +125,8 @@ package nbf_pkg;
 
   // Line flags, bit 0 first in the status word
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic tx_skipped;
     logic channel_fault;
     logic channel_sat;
     logic no_channels;

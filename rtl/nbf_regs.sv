@@ -57,7 +57,7 @@ module nbf_regs
 
   `include "nbf_assert.svh"
 
-  localparam int unsigned NumFlags = 13;
+  localparam int unsigned NumFlags = 14;
   localparam int unsigned NumIrq = 7;
   localparam int unsigned CntW = 32;
   localparam int unsigned CntIdxW = $clog2(NumCounters);
@@ -278,7 +278,7 @@ module nbf_regs
       RegLastExclHi: read_data = last_excl_q[63:32];
       RegErrLogPop: begin
         if (log_count_q != '0) begin
-          read_data = {1'b1, 2'b0, log_head.flags, log_head.line_no};
+          read_data = {1'b1, 1'b0, log_head.flags, log_head.line_no};
         end
       end
       RegErrLogStatus: read_data = {log_lost_q, 7'b0, log_overflow_q, 3'b0, log_count_q};

@@ -19,6 +19,7 @@ module nbf_top
   input  logic [NCH*AdcW-1:0]   adc_data_i,
   input  logic [NCH-1:0]        adc_valid_i,
   input  logic                  trig_i,
+  input  logic                  trig_skip_i,
 
   // APB4
   input  logic                  psel_i,
@@ -212,6 +213,7 @@ module nbf_top
     .phase_i          (phase),
     .period_i         (period),
     .trig_i           (trig_i),
+    .trig_skip_i      (trig_skip_i),
     .tf_busy_i        (tf_busy),
     .tf_hdr_seen_i    (tf_hdr_seen),
     .tf_remaining_i   (tf_remaining),

@@ -50,7 +50,8 @@
 #define NBF_REG_CNT_NO_CHANNELS       0x0C0u
 #define NBF_REG_CNT_CHANNEL_SAT       0x0C4u
 #define NBF_REG_CNT_CHANNEL_FAULT     0x0C8u
-#define NBF_CNT_COUNT                 15u
+#define NBF_REG_CNT_TX_SKIPPED        0x0CCu
+#define NBF_CNT_COUNT                 16u
 #define NBF_REG_CNT_FLAG(bit)         (NBF_REG_CNT_TABLE_CRC + 4u * (bit))
 
 /* Coefficient shadow bank, h[phase][tap] */
@@ -141,7 +142,7 @@
 #define NBF_ERRLOG_POP_LINE_SHIFT       0u
 #define NBF_ERRLOG_POP_LINE_MASK        0xFFFFu
 #define NBF_ERRLOG_POP_FLAGS_SHIFT      16u
-#define NBF_ERRLOG_POP_FLAGS_MASK       0x1FFF0000u
+#define NBF_ERRLOG_POP_FLAGS_MASK       0x3FFF0000u
 #define NBF_ERRLOG_POP_VALID_SHIFT      31u
 #define NBF_ERRLOG_POP_VALID_MASK       0x80000000u
 #define NBF_ERRLOG_STATUS_COUNT_SHIFT   0u
@@ -179,6 +180,7 @@
 #define NBF_FLAG_NO_CHANNELS_BIT        10u
 #define NBF_FLAG_CHANNEL_SAT_BIT        11u
 #define NBF_FLAG_CHANNEL_FAULT_BIT      12u
+#define NBF_FLAG_TX_SKIPPED_BIT         13u
 #define NBF_FLAG_TABLE_CRC              (1u << NBF_FLAG_TABLE_CRC_BIT)
 #define NBF_FLAG_TABLE_AXI              (1u << NBF_FLAG_TABLE_AXI_BIT)
 #define NBF_FLAG_TABLE_FORMAT           (1u << NBF_FLAG_TABLE_FORMAT_BIT)
@@ -192,7 +194,8 @@
 #define NBF_FLAG_NO_CHANNELS            (1u << NBF_FLAG_NO_CHANNELS_BIT)
 #define NBF_FLAG_CHANNEL_SAT            (1u << NBF_FLAG_CHANNEL_SAT_BIT)
 #define NBF_FLAG_CHANNEL_FAULT          (1u << NBF_FLAG_CHANNEL_FAULT_BIT)
-#define NBF_FLAG_COUNT                  13u
+#define NBF_FLAG_TX_SKIPPED             (1u << NBF_FLAG_TX_SKIPPED_BIT)
+#define NBF_FLAG_COUNT                  14u
 
 /* A line with any of these flags is invalid and has no data beats */
 #define NBF_FLAGS_INVALID  (NBF_FLAG_TABLE_CRC | NBF_FLAG_TABLE_AXI | NBF_FLAG_TABLE_FORMAT | \

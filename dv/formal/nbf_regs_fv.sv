@@ -30,7 +30,7 @@ module nbf_regs_fv
   localparam int unsigned Channels = 16;
   localparam int unsigned CountW = 32;
   localparam int unsigned LostW = 16;
-  localparam int unsigned FlagCount = 13;
+  localparam int unsigned FlagCount = 14;
   localparam int unsigned IrqCount = 7;
   localparam logic [CountW-1:0] CountMax = '1;
   localparam logic [LostW-1:0] LostMax = '1;

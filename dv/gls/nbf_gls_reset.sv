@@ -42,6 +42,7 @@ module nbf_gls_reset;
       .adc_data_i     ({Nch * 16{1'b0}}),
       .adc_valid_i    ({Nch{1'b0}}),
       .trig_i         (1'b0),
+      .trig_skip_i    (1'b0),
       .psel_i         (psel),
       .penable_i      (penable),
       .pwrite_i       (1'b0),

@@ -44,6 +44,7 @@ module nbf_cover
     CpFlagNoChannels,
     CpFlagChannelSat,
     CpFlagChannelFault,
+    CpFlagTxSkipped,
     CpBeatSat,
     CpBeatNoch,
     CpIrqLineDone,
@@ -75,6 +76,8 @@ module nbf_cover
     CpTruncatedNoBeat,
     CpSwDisabledGain,
     CpLockMajority,
+    CpTxSkippedCut,
+    CpTxSkippedExact,
     NumPoints
   } point_e;
 
@@ -235,7 +238,7 @@ module nbf_cover
   endfunction
 
   function automatic void cover_flags(bit [15:0] flags);
-    point_e names[13] = '{
+    point_e names[14] = '{
         CpFlagTableCrc,
         CpFlagTableAxi,
         CpFlagTableFormat,
@@ -248,7 +251,8 @@ module nbf_cover
         CpFlagOutputSat,
         CpFlagNoChannels,
         CpFlagChannelSat,
-        CpFlagChannelFault
+        CpFlagChannelFault,
+        CpFlagTxSkipped
     };
     foreach (names[k]) if (flags[k]) mark(names[k]);
   endfunction
@@ -292,6 +296,15 @@ module nbf_cover
       mark(CpAllChannelsExcluded);
 
     if (flags[FlagTruncated] && delivered == 0 && ln.valid) mark(CpTruncatedNoBeat);
+
+    // A skipped transmit event: its line is still computed and checked bit-exact, and when its
+    // trigger cuts the line before, that line is ABORTED without TX_SKIPPED
+    if (flags == 16'(1 << FlagTxSkipped) && ln.valid && ln.check_data && delivered == ln.len_eff)
+      mark(CpTxSkippedExact);
+    if (flags[FlagTxSkipped] && prev != null && prev.eol_seen && !prev.retired &&
+        prev.seen_flags[FlagAborted] && !prev.seen_flags[FlagTxSkipped] &&
+        ln.w0 < prev.w0 + prev.length + int'(Gap))
+      mark(CpTxSkippedCut);
 
     // The line before this one ran when a commit came, and this one took the new frame
     if (clean && prev != null && prev.valid) begin
@@ -458,6 +471,7 @@ module nbf_cover
   `NBF_TB_COVER(FlagNoChannels)
   `NBF_TB_COVER(FlagChannelSat)
   `NBF_TB_COVER(FlagChannelFault)
+  `NBF_TB_COVER(FlagTxSkipped)
   `NBF_TB_COVER(BeatSat)
   `NBF_TB_COVER(BeatNoch)
   `NBF_TB_COVER(IrqLineDone)
@@ -489,5 +503,7 @@ module nbf_cover
   `NBF_TB_COVER(TruncatedNoBeat)
   `NBF_TB_COVER(SwDisabledGain)
   `NBF_TB_COVER(LockMajority)
+  `NBF_TB_COVER(TxSkippedCut)
+  `NBF_TB_COVER(TxSkippedExact)
 
 endmodule

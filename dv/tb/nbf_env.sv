@@ -284,8 +284,9 @@ class nbf_env;
     return 1'b1;
   endfunction
 
-  // A trigger that the block does not count is still pulsed, and gives no line (null)
-  function nbf_line plan_trigger(int index, bit phase = 1'b0);
+  // A trigger that the block does not count is still pulsed, and gives no line (null). With skip
+  // the trigger carries trig_skip_i, and its line ends with TX_SKIPPED.
+  function nbf_line plan_trigger(int index, bit phase = 1'b0, nbf_skip_e skip = SkipNone);
     nbf_line ln;
     if (phase_forced) phase = force_phase;
 
@@ -295,7 +296,7 @@ class nbf_env;
       nbf_log::error($sformatf(
                      "plan: trigger at %0d phase %0d runs into the one before", index, phase));
     if (!counted_at(index, "trigger")) begin
-      stim.add_trigger(index, phase);
+      stim.add_trigger(index, phase, skip);
       return null;
     end
 
@@ -303,6 +304,7 @@ class nbf_env;
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.trig_phase = phase;
+    ln.tx_skipped = skip != SkipNone;
     ln.beams_log2 = frame.beams_log2;
     ln.half = frame.half;
     ln.first = frame.first;
@@ -315,10 +317,18 @@ class nbf_env;
     ln.coef = coef;
     table_index = (table_index + 1) % (frame.lines == 0 ? 1 : frame.lines);
     lines.push_back(ln);
-    stim.add_trigger(index, phase);
+    stim.add_trigger(index, phase, skip);
     wd_start = index;
     wd_after_trigger = 1'b1;
     return ln;
+  endfunction
+
+  // A one-cycle trig_skip_i pulse with no trigger in its sample period, which must do nothing
+  function void plan_skip_pulse(int index, bit phase = 1'b0);
+    foreach (stim.trig_index[k])
+    if (stim.trig_index[k] == index)
+      nbf_log::error($sformatf("plan: skip pulse at %0d in the period of a trigger", index));
+    stim.add_skip_pulse(index, phase);
   endfunction
 
   // A line the watchdog retires at about this index
@@ -426,10 +436,11 @@ class nbf_env;
       model.evaluate(ln, d);
       if (verbose)
         nbf_log::info($sformatf(
-                      "line %0d: w0 %0d phase %0d, beams_log2 %0d half %0d first %0d width %0d, length %0d (%0d), table %0d at 0x%08h with %0d words and %0d segments, flags 0x%04h",
+                      "line %0d: w0 %0d phase %0d skip %0d, beams_log2 %0d half %0d first %0d width %0d, length %0d (%0d), table %0d at 0x%08h with %0d words and %0d segments, flags 0x%04h",
                       ln.line_no,
                       ln.w0,
                       ln.trig_phase,
+                      ln.tx_skipped,
                       ln.beams_log2,
                       ln.half,
                       ln.first,
@@ -453,6 +464,7 @@ class nbf_env;
                        ));
     end
     model.share_retired_flags(lines);
+    model.share_empty_skips(lines);
 
     // Lines in flight at a clear must all end before the ingest unlocks
     foreach (enables[k]) begin

@@ -7,7 +7,8 @@ class nbf_model;
   byte events[];
   int recip[65];
   bit [31:0] crc_table[256];
-  // Flags that still leave a valid line's data checked
+  // Flags that still leave a valid line's data checked. TX_SKIPPED always does, because a line
+  // with the skip qualifier is processed as usual.
   bit [15:0] exact_flags = '0;
   // Plan indices at which the ingest locks again after ENABLE is set
   int relocks[$];
@@ -307,6 +308,10 @@ class nbf_model;
     ln.valid = 1'b0;
     ln.tau_trace = new[0];
 
+    // The skip qualifier of the trigger marks its own line, empty or not. A retired line has no
+    // trigger.
+    if (!ln.retired && ln.tx_skipped) flags[FlagTxSkipped] = 1'b1;
+
     if (ln.retired) begin
       flags[FlagMissingTrigger]  = 1'b1;
       ln.dont_care[FlagNotReady] = 1'b1;
@@ -352,7 +357,7 @@ class nbf_model;
 
     if (ln.valid) datapath(ln, d, flags);
     ln.exp_flags  = flags;
-    ln.check_data = ln.valid && (flags & ~exact_flags) == 0;
+    ln.check_data = ln.valid && (flags & ~exact_flags & ~16'(1 << FlagTxSkipped)) == 0;
   endfunction
 
   // Retired lines that follow one line share a single set of table flags, the ones they all
@@ -375,6 +380,29 @@ class nbf_model;
         for (int k = first; k <= last; k++) begin
           lines[k].dont_care |= table_errors(lines[k]);
           lines[k].exp_flags &= ~table_errors(lines[k]);
+        end
+      end
+      first = last + 1;
+    end
+  endfunction
+
+  // Lines made empty one after the other behind one line share one TX_SKIPPED in the line queue,
+  // set when any of their triggers had the qualifier. A line with the qualifier always reports
+  // it, and in a row of empty lines where only some had it the others may report it too.
+  function void share_empty_skips(ref nbf_line lines[$]);
+    int first = 0;
+    while (first < lines.size()) begin
+      int last = first;
+      bit any = 1'b0;
+      if (!lines[first].empty || lines[first].retired) begin
+        first++;
+        continue;
+      end
+      while (last + 1 < lines.size() && lines[last+1].empty && !lines[last+1].retired) last++;
+      for (int k = first; k <= last; k++) any |= lines[k].tx_skipped;
+      if (any) begin
+        for (int k = first; k <= last; k++) begin
+          if (!lines[k].tx_skipped) lines[k].dont_care[FlagTxSkipped] = 1'b1;
         end
       end
       first = last + 1;

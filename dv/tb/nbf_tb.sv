@@ -43,6 +43,7 @@ module nbf_tb;
       .adc_data_i     (adc.adc_data),
       .adc_valid_i    (adc.adc_valid),
       .trig_i         (adc.trig),
+      .trig_skip_i    (adc.trig_skip),
       .psel_i         (apb.psel),
       .penable_i      (apb.penable),
       .pwrite_i       (apb.pwrite),
@@ -126,7 +127,7 @@ module nbf_tb;
     string test;
     int seed;
     nbf_env env;
-    nbf_tests_soak tests;
+    nbf_tests_skip tests;
     if (!$value$plusargs("TEST=%s", test)) test = "clean_b4";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     nbf_log::test = test;

@@ -32,10 +32,11 @@ interface nbf_adc_if (
   logic [NCH*16-1:0] adc_data;
   logic [NCH-1:0] adc_valid;
   logic trig;
+  logic trig_skip;
 
   clocking cb @(posedge clk);
     default input #1step output #1;
-    output adc_data, adc_valid, trig;
+    output adc_data, adc_valid, trig, trig_skip;
   endclocking
 endinterface
 
@@ -157,7 +158,7 @@ interface nbf_axis_if (
   else nbf_tb_pkg::nbf_log::error("axis: tlast and tuser disagree");
   a_eol_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && tlast |-> tdata[31] == 1'b0 && tdata[63:48] == 16'd0 && tdata[47:45] == 3'd0)
+    tvalid && tlast |-> tdata[31] == 1'b0 && tdata[63:48] == 16'd0 && tdata[47:46] == 2'd0)
   else nbf_tb_pkg::nbf_log::error("axis: end-of-line word has bits set outside its fields");
 endinterface
 

@@ -21,6 +21,7 @@ package nbf_tb_pkg;
   localparam int FlagNoChannels = 10;
   localparam int FlagChannelSat = 11;
   localparam int FlagChannelFault = 12;
+  localparam int FlagTxSkipped = 13;
   localparam bit [15:0] InvalidFlags = 16'h005F;
 
   `include "nbf_log.sv"
@@ -43,4 +44,5 @@ package nbf_tb_pkg;
   `include "nbf_tests_fetch.sv"
   `include "nbf_tests_enable.sv"
   `include "nbf_tests_soak.sv"
+  `include "nbf_tests_skip.sv"
 endpackage

@@ -37,6 +37,14 @@ typedef enum byte {
   ValidBoth = 3
 } nbf_valid_e;
 
+// Level of trig_skip_i that goes with a trigger: none, high in the cycles of the trigger pulse, or
+// high only in the other cycle of the trigger's sample period (one-cycle pulses only)
+typedef enum byte {
+  SkipNone  = 0,
+  SkipWith  = 1,
+  SkipOther = 2
+} nbf_skip_e;
+
 // Samples and triggers as the drivers play them, indexed by sample period
 class nbf_stim;
   int nper;
@@ -44,6 +52,10 @@ class nbf_stim;
   byte vmode[];
   int trig_index[$];
   bit trig_phase[$];
+  nbf_skip_e trig_skip[$];
+  // One-cycle trig_skip_i pulses with no trigger in their sample period
+  int skip_index[$];
+  bit skip_phase[$];
 
   function new(int nper);
     this.nper = nper;
@@ -83,9 +95,15 @@ class nbf_stim;
     end
   endfunction
 
-  function void add_trigger(int i, bit phase = 1'b0);
+  function void add_trigger(int i, bit phase = 1'b0, nbf_skip_e skip = SkipNone);
     trig_index.push_back(i);
     trig_phase.push_back(phase);
+    trig_skip.push_back(skip);
+  endfunction
+
+  function void add_skip_pulse(int i, bit phase = 1'b0);
+    skip_index.push_back(i);
+    skip_phase.push_back(phase);
   endfunction
 
   // Fault injection
@@ -205,6 +223,8 @@ class nbf_line;
   // Sequencing
   int len_eff;
   bit retired;
+  // The trigger had trig_skip_i, so the line ends with TX_SKIPPED
+  bit tx_skipped;
   bit aborted;
   bit empty;
   int swap;

@@ -46,6 +46,11 @@ class nbf_tests_soak extends nbf_tests_enable;
   bit [31:0] popped[$];
   int bank_of[int][64];
   int ignored;
+  // Percentage of triggers, counted or ignored, that carry the skip qualifier (+SKIPS=p). The
+  // draws come from a source of their own, so a seed without skips plans what it always did.
+  int skip_percent;
+  nbf_rng skip_rng;
+  int skips;
 
   function new(nbf_env env);
     super.new(env);
@@ -204,18 +209,18 @@ class nbf_tests_soak extends nbf_tests_enable;
   task soak_counters();
     int lines_seen = 0;
     int damaged = 0;
-    int per_flag[13];
+    int per_flag[14];
     bit [31:0] value;
     foreach (per_flag[f]) per_flag[f] = 0;
     foreach (env.lines[j]) begin
       if (!env.lines[j].eol_seen) continue;
       lines_seen++;
       if (env.lines[j].seen_flags != 0) damaged++;
-      for (int f = 0; f < 13; f++) if (env.lines[j].seen_flags[f]) per_flag[f]++;
+      for (int f = 0; f < 14; f++) if (env.lines[j].seen_flags[f]) per_flag[f]++;
     end
     env.apb.check(RegCntBase, 32'(lines_seen));
     env.apb.check(12'(RegCntBase + 4), 32'(damaged));
-    for (int f = 0; f < 13; f++) env.apb.check(12'(RegCntBase + 8 + 4 * f), 32'(per_flag[f]));
+    for (int f = 0; f < 14; f++) env.apb.check(12'(RegCntBase + 8 + 4 * f), 32'(per_flag[f]));
     // The last end-of-line beat and the error log entries popped during the run
     for (int j = env.lines.size() - 1; j >= 0; j--) begin
       nbf_line ln = env.lines[j];
@@ -228,7 +233,7 @@ class nbf_tests_soak extends nbf_tests_enable;
       int last_no = -1;
       foreach (popped[i]) begin
         int no = int'(popped[i][15:0]);
-        bit [15:0] flags = {3'd0, popped[i][28:16]};
+        bit [15:0] flags = {2'd0, popped[i][29:16]};
         if (no <= last_no || no >= env.lines.size() || !env.lines[no].eol_seen
             || env.lines[no].seen_flags != flags)
           nbf_log::error($sformatf(
@@ -570,7 +575,7 @@ class nbf_tests_soak extends nbf_tests_enable;
           end
         end
         EventTrigger: begin
-          nbf_line ln = env.plan_trigger(e.index, e.phase);
+          nbf_line ln = env.plan_trigger(e.index, e.phase, soak_skip());
           if (e.line_kind == SoakUnready) ln.table_not_ready = 1'b1;
         end
         EventRetire: begin
@@ -586,7 +591,7 @@ class nbf_tests_soak extends nbf_tests_enable;
           env.plan_write(e.index, 12'(RegCoefBase + 4 * t), {18'd0, 14'(bank_of[e.frame][t])});
         end
         EventIgnored: begin
-          env.stim.add_trigger(e.index, e.phase);
+          env.stim.add_trigger(e.index, e.phase, soak_skip());
           ignored++;
         end
         default: env.plan_write(e.index, RegCtrl, 32'h5);
@@ -605,7 +610,7 @@ class nbf_tests_soak extends nbf_tests_enable;
     exposed = soak_exposure();
     if ($test$plusargs("PLANT")) plant_mismatch();
     nbf_log::info($sformatf(
-                  "soak: %0d frames, %0d ignored triggers, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired, %0d of them checked for table flags), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure",
+                  "soak: %0d frames, %0d ignored triggers, %0d lines (%0d normal, %0d emptying, %0d aborting, %0d late, %0d after a gap, %0d retired, %0d of them checked for table flags), %0d damaged tables, watchdog %0d, latency %0d to %0d with %0d changes, %0d stream windows, %0d lines exposed to backpressure, %0d triggers with the skip qualifier",
                   nframes,
                   ignored,
                   env.lines.size(),
@@ -622,7 +627,8 @@ class nbf_tests_soak extends nbf_tests_enable;
                   lat_max,
                   latency_at.size(),
                   windows,
-                  exposed
+                  exposed,
+                  skips
                   ));
 
     soak_running = 1'b1;
@@ -639,6 +645,17 @@ class nbf_tests_soak extends nbf_tests_enable;
     end
     env.finish();
   endtask
+
+  // Skip qualifier of the next trigger
+  function nbf_skip_e soak_skip();
+    if (skip_rng == null) begin
+      if (!$value$plusargs("SKIPS=%d", skip_percent)) skip_percent = 0;
+      skip_rng = new(longint'(env.seed) + 7);
+    end
+    if (skip_percent == 0 || !skip_rng.chance(skip_percent)) return SkipNone;
+    skips++;
+    return skip_rng.chance(70) ? SkipWith : SkipOther;
+  endfunction
 
   // Retired lines whose table flags are checked exactly
   function int count_rejected();

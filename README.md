@@ -37,6 +37,9 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
   a health mask per line and majority phase lock.
 - Every trigger gives exactly one end-of-line beat with the line status, also
   under output backpressure, early triggers and missing triggers.
+- A skip qualifier beside the trigger marks the event slots that the
+  companion transmit beamformer had to skip. Their lines run as usual and end
+  with `TX_SKIPPED`, so receive line numbers follow transmit event numbers.
 - APB4 register file with shadowed frame settings, interrupts, an error log
   and counters. The C header is `sw/nbf_regs.h`.
 

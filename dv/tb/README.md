@@ -12,11 +12,11 @@ scoreboard then compares what comes out of the stream.
 | Class | Job |
 | --- | --- |
 | `nbf_adc_driver` | plays the sample plan, one valid per channel every other cycle, with per-channel faults (off phase, missing valid, both phases, stuck values, full-scale bursts, over-range bit) |
-| `nbf_trig_driver` | pulses `trig_i` in either cycle of a planned sample period |
+| `nbf_trig_driver` | pulses `trig_i` in either cycle of a planned sample period, with a skip level per trigger on `trig_skip_i` (none, with the pulse, or only in the other cycle of the trigger's period) and `trig_skip_i` pulses of their own |
 | `nbf_apb_driver` | APB4 reads and writes with byte strobes, checks `pslverr` |
 | `nbf_axi_mem` | sparse 64-bit memory, in-order bursts with a read latency (64 cycles by default), SLVERR or DECERR on chosen words, hold-back of a chosen word, burst checks |
 | `nbf_axis_sink` | stream sink that is always ready, randomly ready or stalls, and writes beats to a file |
-| `nbf_model` | table encoder and parser with CRC-32, ingest events, line sequencing, stair-step delays, interpolation, apodization, gain and saturation |
+| `nbf_model` | table encoder and parser with CRC-32, ingest events, line sequencing, stair-step delays, interpolation, apodization, gain and saturation, and `TX_SKIPPED` on the lines of marked triggers (left open on an unmarked line in a row of empty lines that holds a marked one, whose flags the line queue shares) |
 | `nbf_scoreboard` | bit-exact data beats of clean lines, flags of every line, line order and the end-of-line bound |
 | `nbf_tau_monitor` | lane delays of `u_delay_gen.lane_tau_o` against the model during every compute period |
 
@@ -36,6 +36,16 @@ Sample periods are counted from the start of the plan (index 0). Before the
 plan starts the ADC driver sends zeros with valid, which lets the block lock.
 A line triggered at index `w0` is computed at `w0 + n + 504`, so every
 expectation is written in plan indices.
+
+## Skip qualifier in a plan
+
+`plan_trigger(index, phase, skip)` takes the skip level of the trigger:
+`SkipNone`, `SkipWith` (high in the cycles of the pulse) or `SkipOther` (high
+only in the other cycle of the trigger's sample period). A counted trigger
+with a skip level gives a line that ends with `TX_SKIPPED`, an ignored one
+gives nothing. `plan_skip_pulse(index, phase)` puts a one-cycle `trig_skip_i`
+pulse in a period without a trigger, which must change nothing. The model
+treats `TX_SKIPPED` as a flag that leaves the data exact.
 
 ## ENABLE in a plan
 
@@ -178,6 +188,11 @@ where the test does not need the full array.
 | `enable_at_trigger` | a trigger that cuts line 0 one period before the clear is counted and one 3 periods after it is ignored, so line 1 runs whole on a table requested after the clear, then a clear between lines unlocks with nothing in flight, and the lines after each new lock and commit are clean |
 | `enable_fetch` | a clear while line 1's 1,204-word table is still arriving (the line stays clean), and a clear while the table of an untriggered line is fetched after a commit, after which a commit gives table 0 of that frame to the next line |
 | `enable_watchdog` | `WATCHDOG` at 50 with no triggers: a clear while line 0 computes with 11 retirements behind it, and a clear while only retirements run. No line is retired after either clear, the ingest unlocks, and with the watchdog off and a commit the next lines are clean |
+| `skip_normal` | triggers with `trig_skip_i` high with the pulse in phase 0 and in phase 1, only in the other cycle of the period, and along a five-cycle level each give a line with `TX_SKIPPED` alone and bit-exact data, while qualifier levels in the cycles next to a trigger's period, alone between lines and in the period after a two-cycle pulse give clean lines. `CNT_TX_SKIPPED`, `CNT_DAMAGED`, the other counters, `LAST_STATUS`, the error log entries (flag 13 in bit 29) and `LINE_DAMAGED` with `irq_o` are checked after the run |
+| `skip_cut` | a marked trigger that cuts a line mid-output leaves it `ABORTED` alone; a marked line emptied behind a queued line and an unmarked line emptied after it share `TX_SKIPPED` in that line's empty run; a marked trigger that cuts a line before its swap, one that empties an unmarked line with nothing queued before it, and a marked line emptied with nothing before it, all with exact data and statistics |
+| `skip_ignored` | marked triggers before the first commit, while `ENABLE` is clear, while the lock settles and after a `STOP` give no line, and the line numbers, table indices and counters carry on as if they had not come |
+| `skip_watchdog` | `WATCHDOG` retires lines behind marked lines, and the retired lines carry `MISSING_TRIGGER` alone; a marked trigger after them cuts the marked line before, and a marked line emptied behind a retired run goes out as the second record of the split entry with `TX_SKIPPED` |
+| `skip_stream` | 50 lines with the qualifier on random triggers, random cuts and empty lines, random backpressure and a stall across about ten line ends that merges records in the line status queue |
 | `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. A known failure, because `BUSY` stays high during that fetch |
 
 ## Fault campaign
@@ -271,8 +286,10 @@ end-of-line beats seen before and after each read. Each run prints a `SOAK`
 line with its counts and a `FLAGS` line with the damaged lines per flag.
 `+LINES=n` sets the number of triggered lines, `+DAMAGE=p` damages p percent
 of the tables instead of 20, `+WINDOWS=n` allows up to n stream windows instead
-of 5, and `+PLANT` plants the two wrong expectations of the fault campaign (the
-run must then fail).
+of 5, `+SKIPS=p` marks p percent of the triggers, counted and ignored, with
+`trig_skip_i` (0 by default, drawn from a source of their own so that a seed
+without it plans what it always did), and `+PLANT` plants the two wrong
+expectations of the fault campaign (the run must then fail).
 
 `WATCHDOG` is raised, when needed, above the slowest fetch of the run less the
 lag, so that every line can be triggered in time between two retirements.
@@ -297,7 +314,7 @@ checked bit-exact. Plan indices are the sample periods of the ADC driver.
 | `C_Width16First0`, `C_Width16FirstLow`, `C_Width16FirstHigh` | a clean line with a 16-channel aperture at first channel 0, 1 to 31, 32 or above |
 | `C_WidthBetweenFirst0`, `C_WidthBetweenFirstOther`, `C_Width64` | a clean line with an aperture of 17 to 63 channels at first channel 0 or above 0, and of 64 channels |
 | `C_Length1`, `C_LengthShort`, `C_LengthLong`, `C_LengthMax` | a clean line of 1, 2 to 64, 1,024 to 16,383 and 16,384 samples |
-| `C_Flag...` (13 points) | an end-of-line beat with that line flag |
+| `C_Flag...` (14 points) | an end-of-line beat with that line flag |
 | `C_BeatSat`, `C_BeatNoch` | a data beat with `SAT` or `NOCH` in `tuser` |
 | `C_Irq...` (7 points), `C_IrqPin` | an APB read of `IRQ_STATUS` that returns that bit set, and `irq_o` high |
 | `C_ConsecutiveBoundaries` | a clean line with boundaries on outputs n and n+1 of one beam, both inside the line and both with a nonzero code |
@@ -319,6 +336,8 @@ checked bit-exact. Plan indices are the sample periods of the ADC driver.
 | `C_TruncatedNoBeat` | a valid line ends `TRUNCATED` with no beat delivered |
 | `C_SwDisabledGain` | a clean line with aperture channels disabled in `CH_ENABLE` |
 | `C_LockMajority` | a clean line that excludes a channel which was off phase when the block locked |
+| `C_TxSkippedCut` | a line with `TX_SKIPPED` whose trigger cut or emptied the line before, which ended `ABORTED` without `TX_SKIPPED` |
+| `C_TxSkippedExact` | a valid line whose only flag is `TX_SKIPPED`, compared bit-exact with every beat delivered |
 
 The design review cases map to these points as follows: `crc_timing` to
 `C_CrcBeforeSwapClean` and `C_CrcAfterSwapNotReady`, `late_trigger` to
@@ -330,7 +349,8 @@ The design review cases map to these points as follows: `crc_timing` to
 `C_CancelledFetch` and `C_CancelNextTableKept`, `coherent_sat` to
 `C_OutputSatNoWrap`, `adc_faults` to `C_MidLineMisalign`, `skin_clip` and
 `sat_bursts` to `C_LongClip`, `commit_between_lines` to
-`C_CommitBetweenLines`, `trigger_phase` to `C_TriggerPhase1`,
+`C_CommitBetweenLines`, `trigger_phase` to `C_TriggerPhase1`, `skip_cut` to
+`C_TxSkippedCut`, `skip_normal` to `C_TxSkippedExact`,
 `stall_release` to `C_TruncatedNoBeat`, `sw_disable_gain` to
 `C_SwDisabledGain` and `lock_majority` to `C_LockMajority`. The accuracy
 case is a property of the table format and is measured by `make accuracy`, not
