@@ -34,12 +34,16 @@ run_one() {
   shift 4
   local log="$out/logs/${name}_${seed}.log"
   local start=$SECONDS rc=0
+  # Assertions of the RTL log an error and the run goes on, so that the pairing checks still
+  # reach a verdict. Any such error fails the test.
   (cd "$out/logs" && timeout "$limit" ../reduced/Vnbf_pair_tb +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@") >"$log" 2>&1 || rc=$?
-  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 "$@") >"$log" 2>&1 || rc=$?
+  local asserts
+  asserts=$(grep -c 'Assertion failed in nbf_pair_tb\.u_' "$log" || true)
+  if [[ $rc -eq 0 && $asserts -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
     echo "PASS $name $seed $((SECONDS - start))s"
-  elif grep -q '^TEST FAILED' "$log"; then
-    echo "FAIL $name $seed $((SECONDS - start))s log=$log"
+  elif grep -q '^TEST FAILED' "$log" || grep -q '^TEST PASSED' "$log"; then
+    echo "FAIL $name $seed $((SECONDS - start))s assertions=$asserts log=$log"
   else
     echo "BROKEN $name $seed $((SECONDS - start))s rc=$rc log=$log"
   fi

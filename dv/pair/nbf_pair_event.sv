@@ -39,6 +39,7 @@ class nbf_pair_event;
       enable[e] = e < nch && rng.chance(85);
       delay[e]  = e < nch ? rng.range(0, 150) : 0;
     end
+    enable[rng.range(0, nch-1)] = 1'b1;
   endfunction
 
   function void encode(nbf_model model, int index, ref bit [63:0] words[$]);

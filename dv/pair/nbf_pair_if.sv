@@ -8,10 +8,12 @@ interface nbf_pair_if (
   logic sample;
   logic sync;
   logic inhibit;
+  // Some element at positive or negative
+  logic drive;
 
   clocking cb @(posedge clk);
     default input #1step output #1;
-    input rst_n, rx_trig, rx_skip, sample;
+    input rst_n, rx_trig, rx_skip, sample, drive;
     output sync, inhibit;
   endclocking
 

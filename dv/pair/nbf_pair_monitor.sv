@@ -1,4 +1,5 @@
-// Receive triggers, the stream's end-of-line beats and the timed sync and inhibit levels
+// Receive triggers, pulser activity, the stream's end-of-line beats and the timed sync and inhibit
+// levels
 
 typedef struct {
   longint at;
@@ -15,6 +16,7 @@ class nbf_pair_monitor;
 
   longint pulse_at[$];
   bit pulse_skip[$];
+  longint drive_at[$];
 
   // End-of-line words with the data beats seen since the previous one
   bit [63:0] eol_word[$];
@@ -80,6 +82,7 @@ class nbf_pair_monitor;
           nbf_log::info($sformatf("trigger %0d in cycle %0d, skip %0b", pulse_at.size() - 1,
                                   cycle - 1, pair.cb.rx_skip));
       end
+      if (pair.cb.drive === 1'b1) drive_at.push_back(cycle - 1);
       if (pair.cb.sample === 1'b1) begin
         int p = int'((cycle - 1) % 2);
         if (sample_parity >= 0 && p != sample_parity)

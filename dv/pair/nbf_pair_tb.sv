@@ -52,6 +52,7 @@ module nbf_pair_tb;
 
   // The transmit block sees the receive block's sample grid
   assign pair.sample = adc.adc_valid[0];
+  assign pair.drive  = |(tx_pos | tx_neg);
 
   nbf_tx_top #(
       .NCH(TxNch)
@@ -152,6 +153,7 @@ module nbf_pair_tb;
              seed, RxNch, RxNbeam, TxNch);
     tests = new(ctl, adc, rx_apb, tx_apb, rx_axi, tx_axi, axis, pair, test, seed, TxNch);
     if ($test$plusargs("VERBOSE")) tests.mon.verbose = 1'b1;
+    tests.plant = $test$plusargs("PLANT");
     void'($value$plusargs("ERROR_LIMIT=%d", nbf_log::limit));
     if (test != "pair_frame") begin
       nbf_log::error($sformatf("unknown test %s", test));

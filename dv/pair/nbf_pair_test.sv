@@ -37,6 +37,11 @@ class nbf_pair_test;
   int first_b;
   int inhibit_first;
   int inhibit_count;
+  // Cycles from the start of the slot before the inhibited ones to the inhibit edge, when the
+  // edge falls inside that slot's event (-1 to abort it before any element drives)
+  bit abort_in_flight;
+  int abort_offset;
+  bit plant;
   int early_syncs;
   nbf_pair_slot slots[$];
 
@@ -45,6 +50,9 @@ class nbf_pair_test;
   bit [15:0] rec_index[$];
   bit [7:0] rec_flags[$];
   bit rec_fired[$];
+  // Error log entries of the receive block
+  bit [15:0] rx_rec_line[$];
+  bit [15:0] rx_rec_flags[$];
   bit done;
   int compared;
 
@@ -126,6 +134,15 @@ class nbf_pair_test;
     inhibit_count = rng.range(2, 3);
     if (inhibit_first + inhibit_count > first_b - 1) inhibit_count = first_b - 1 - inhibit_first;
 
+    // On half the seeds the inhibit rises while the event before it is in flight. The event ends
+    // in cycle S + FireLatency + D + W - 1 and the abort acts InhibitLatency cycles after the edge.
+    if (rng.chance(50) && ev[0][(inhibit_first-1)%events[0]].trusted()) begin
+      nbf_pair_event e = ev[0][(inhibit_first-1)%events[0]];
+      int last = e.largest_delay(tx_nch) + e.wave_length() - 1;
+      abort_in_flight = 1'b1;
+      abort_offset = rng.chance(25) ? -1 : rng.range(0, last < 20 ? last : 20);
+    end
+
     missing = rng.range(1, events[1] - 2);
     late = pick_other(1, events[1] - 1, missing);
     early = rng.range(0, events[1] - 2);
@@ -142,6 +159,10 @@ class nbf_pair_test;
       s.flags[TxFlagAxi] = s.ev.axi_error;
       s.flags[TxFlagFormat] = s.ev.bad_format;
       s.flags[TxFlagInhibited] = g >= inhibit_first && g < inhibit_first + inhibit_count;
+      if (abort_in_flight && g == inhibit_first - 1) begin
+        s.flags[TxFlagInhibited] = 1'b1;
+        s.flags[TxFlagAborted]   = 1'b1;
+      end
       if (s.segment) begin
         if (s.index == missing) s.sync = SyncMissing;
         else if (s.index == late) s.sync = SyncLate;
@@ -151,13 +172,23 @@ class nbf_pair_test;
         s.early_sync = s.index == early;
         early_syncs += int'(s.early_sync);
       end
-      s.skipped = s.flags != 0;
+      // An event aborted in flight by an inhibit fired, and carries INHIBITED with ABORTED
+      s.skipped = s.flags[TxFlagSyncMissing:0] != 0 && !s.flags[TxFlagAborted];
       slots.push_back(s);
     end
 
+    // A planted expectation that the run must fail on: slot 0 skipped
+    if (plant) begin
+      slots[0].flags[TxFlagInhibited] = 1'b1;
+      slots[0].skipped = 1'b1;
+    end
+
     nbf_log::info($sformatf(
-                  "%0d slots: %0d events internal%s, commit before slot %0d, %0d events external, T0_OFFSET %0d",
-                  slots.size(), events[0], align ? " with ALIGN" : "", first_b, events[1], t0_offset));
+                  "%0d slots: %0d events internal, ALIGN %0b, commit before slot %0d, %0d events external, T0_OFFSET %0d",
+                  slots.size(), events[0], align, first_b, events[1], t0_offset));
+    if (abort_in_flight)
+      nbf_log::info($sformatf("inhibit edge %0d cycles after the start of slot %0d", abort_offset,
+                              inhibit_first - 1));
     foreach (slots[g])
     nbf_log::info($sformatf(
                   "slot %0d: frame %0d event %0d interval %0d flags 0x%02h%s",
@@ -292,7 +323,7 @@ class nbf_pair_test;
                        ));
       due = started + interval;
 
-      if (g + 1 == inhibit_first) mon.drive(started + interval / 2, 1'b0, 1'b1);
+      if (g + 1 == inhibit_first && !abort_in_flight) mon.drive(started + interval / 2, 1'b0, 1'b1);
       if (g + 1 == inhibit_first + inhibit_count) mon.drive(started + interval / 2, 1'b0, 1'b0);
       if (slots[g].early_sync) mon.sync_edge(started + interval / 3);
       if (g + 1 == slots.size()) break;
@@ -303,6 +334,8 @@ class nbf_pair_test;
         slots[g+1].start = aligned(due + FirstSync + SyncLatency);
       end else if (slots[g+1].segment == 0) begin
         slots[g+1].start = aligned(due);
+        if (abort_in_flight && g + 2 == inhibit_first)
+          mon.drive(slots[g+1].start + abort_offset, 1'b0, 1'b1);
       end else if (slots[g+1].sync == SyncMissing) begin
         slots[g+1].start = aligned(due + sync_timeout);
       end else begin
@@ -329,10 +362,25 @@ class nbf_pair_test;
     end
   endtask
 
+  task drain_rx_log();
+    bit [31:0] status, pop;
+    rx_apb.read(RegErrLogStatus, status);
+    repeat (int'(status[4:0])) begin
+      rx_apb.read(RegErrLogPop, pop);
+      if (!pop[31]) begin
+        nbf_log::error("receive error log entry counted but POP not valid");
+        continue;
+      end
+      rx_rec_line.push_back(pop[15:0]);
+      rx_rec_flags.push_back({2'b00, pop[29:16]});
+    end
+  endtask
+
   task poll_log();
     while (!done) begin
       repeat (600) @(mon.tick);
       drain_log();
+      drain_rx_log();
     end
   endtask
 
@@ -366,6 +414,7 @@ class nbf_pair_test;
     while (mon.cycle < settle_at) @(mon.tick);
     done = 1'b1;
     drain_log();
+    drain_rx_log();
   endtask
 
   // Checks
@@ -382,6 +431,7 @@ class nbf_pair_test;
     int pulses = mon.pulse_at.size();
     int lines = mon.eol_word.size();
     int flagged[$];
+    int skipped_lines[$];
     int counts[TxCounters];
     bit [31:0] value;
 
@@ -398,6 +448,27 @@ class nbf_pair_test;
                        mon.pulse_skip[i],
                        slots[i].skipped,
                        slots[i].flags
+                       ));
+      else compared++;
+    end
+
+    // The array drives in the slots that fired and stays off in the skipped ones. An event
+    // aborted in flight may have driven before the abort or not at all.
+    for (int i = 0; i < pulses && i < slots.size(); i++) begin
+      longint first = mon.pulse_at[i] - FireLatency - t0_offset;
+      longint last = i + 1 < pulses ? mon.pulse_at[i+1] - FireLatency - t0_offset :
+          first + slots[i].interval;
+      int driven = 0;
+      foreach (mon.drive_at[k]) if (mon.drive_at[k] >= first && mon.drive_at[k] < last) driven++;
+      if (slots[i].flags[TxFlagAborted]) continue;
+      if (slots[i].skipped ? driven != 0 : driven == 0)
+        nbf_log::error($sformatf(
+                       "slot %0d (frame %0d event %0d): %0d cycles with an element driven, %s",
+                       i,
+                       slots[i].frame,
+                       slots[i].index,
+                       driven,
+                       slots[i].skipped ? "skipped" : "fired"
                        ));
       else compared++;
     end
@@ -473,6 +544,28 @@ class nbf_pair_test;
     check_counter(tx_apb, TxCntBase + 12'(4 * k), counts[k], $sformatf("transmit counter %0d", k));
     check_counter(tx_apb, TxErrLogStatus, 0, "transmit ERRLOG_STATUS");
     check_counter(rx_apb, RegCntBase, slots.size(), "receive CNT_LINES");
+    check_counter(rx_apb, RegCntBase + 12'h4, counts[1], "receive CNT_DAMAGED");
+    check_counter(rx_apb, RegCntBase + 12'(8 + 4 * LineFlagTxSkipped), counts[1],
+                  "receive CNT_TX_SKIPPED");
+    check_counter(rx_apb, RegErrLogStatus, 0, "receive ERRLOG_STATUS");
+
+    // The receive error log holds the skipped lines, in order
+    skipped_lines = {};
+    foreach (slots[g]) if (slots[g].skipped) skipped_lines.push_back(g);
+    if (rx_rec_line.size() != skipped_lines.size())
+      nbf_log::error($sformatf("%0d receive error log entries, the plan skips %0d slots",
+                               rx_rec_line.size(), skipped_lines.size()));
+    for (int k = 0; k < rx_rec_line.size() && k < skipped_lines.size(); k++) begin
+      if (rx_rec_line[k] != 16'(skipped_lines[k]) || rx_rec_flags[k] != 16'(1 << LineFlagTxSkipped))
+        nbf_log::error($sformatf(
+                       "receive error log entry %0d: line %0d flags 0x%04h, expected line %0d with TX_SKIPPED",
+                       k,
+                       rx_rec_line[k],
+                       rx_rec_flags[k],
+                       skipped_lines[k]
+                       ));
+      else compared++;
+    end
     tx_apb.read(TxStatus, value);
     if (value[0]) nbf_log::error("transmit frame still running at the end");
     tx_apb.read(TxIrqStatus, value);

@@ -25,7 +25,7 @@ transmit event numbers.
 | --- | --- | --- |
 | first frame | internal mode, 5 to 7 events, repeated until the commit, `ALIGN` on half the seeds | `FRAME_LINES` equal to the event count, lines of 900 to 1,100 samples |
 | damage | one descriptor with a wrong CRC and one with `SLVERR` on word 7, both in every repeat | none |
-| inhibit | `inhibit_i` high from mid-interval over 2 or 3 slots | none |
+| inhibit | `inhibit_i` high over 2 or 3 slots, rising mid-interval or, on half the seeds, while the event before them is in flight (from one cycle before its slot start) | none |
 | commit | both blocks committed one after the other, a few cycles after a trigger | the next trigger takes table 0 of the new frame |
 | second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
 | syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
@@ -40,18 +40,20 @@ it places the inhibit edges, the commit and the next sync, and it works out the
 cycle in which the next slot must begin, which it then checks. The first slot
 of each frame is the exception: its start depends on the descriptor fetch, so
 only the first slot of the external frame is pinned, by a sync 400 cycles after
-its frame starts. The transmit error log is popped every 600 cycles.
+its frame starts. Both error logs are popped every 600 cycles.
 
 ## Checks
 
 | Check | Expected |
 | --- | --- |
 | slot starts | every start after the first, from the previous start and interval, the sync and the sample grid |
-| triggers | one per slot, `rx_skip_o` exactly on the slots the plan skips |
+| triggers | one per slot, `rx_skip_o` exactly on the slots the plan skips, and low for an event aborted in flight, which fired |
 | end-of-line beats | one per trigger, line numbers 0, 1, 2 and so on, no flag but `TX_SKIPPED`, which is set exactly when the trigger had `rx_skip_o` |
+| pulsers | some element drives between the start of a fired slot and the next start, none in a skipped slot (an event aborted in flight is not checked) |
 | line data | every line, skipped or not, delivers its full length in data beats |
 | error log | one entry per flagged slot in slot order, with its frame, event, flags and fired bit, and the line of the same index carries `TX_SKIPPED` when the slot did not fire |
-| counters | each transmit counter against the plan, `ERRLOG_STATUS` empty with nothing lost, receive `CNT_LINES` equal to the slots |
+| receive error log | one entry per skipped slot, in order, with the slot's index as line number and `TX_SKIPPED` as its only flag |
+| counters | each transmit counter against the plan, receive `CNT_LINES` equal to the slots, `CNT_DAMAGED` and `CNT_TX_SKIPPED` equal to the skipped slots, both `ERRLOG_STATUS` empty with nothing lost |
 | end | `FRAME_DONE` set, no frame running, receive block idle |
 
 A run with no end-of-line beat, no flagged slot or no error log entry fails.
@@ -69,6 +71,8 @@ dv/run_pair.sh build/pair dv/tests/pair_tests.txt
 A single test runs from `build/pair/logs` as
 `../reduced/Vnbf_pair_tb +TEST=pair_frame +SEED=1`. `+VERBOSE` logs every
 trigger and end-of-line beat. The plan is printed at the start of each run.
+`+PLANT` expects slot 0 to be skipped for an inhibit that is never driven, so
+the run must fail.
 Tests that fail against the design are listed with their reasons in
 `dv/tests/pair_known_failures.txt`. `NBF_RTL_F` and `NBF_TX_RTL_F` replace
 the file lists of the two blocks.
