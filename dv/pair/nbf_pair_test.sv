@@ -41,6 +41,8 @@ class nbf_pair_test;
   // edge falls inside that slot's event (-1 to abort it before any element drives)
   bit abort_in_flight;
   int abort_offset;
+  // Event 0 of the external frame held in memory past FALLBACK_INTERVAL, so its slot is NOT_READY
+  bit late_first;
   bit plant;
   int early_syncs;
   nbf_pair_slot slots[$];
@@ -143,6 +145,7 @@ class nbf_pair_test;
       abort_offset = rng.chance(25) ? -1 : rng.range(0, last < 20 ? last : 20);
     end
 
+    late_first = rng.chance(50);
     missing = rng.range(1, events[1] - 2);
     late = pick_other(1, events[1] - 1, missing);
     early = rng.range(0, events[1] - 2);
@@ -172,6 +175,12 @@ class nbf_pair_test;
         s.early_sync = s.index == early;
         early_syncs += int'(s.early_sync);
       end
+      if (late_first && g == first_b) begin
+        s.flags = '0;
+        s.flags[TxFlagNotReady] = 1'b1;
+        s.interval = fallback;
+        s.sync = SyncNone;
+      end
       // An event aborted in flight by an inhibit fired, and carries INHIBITED with ABORTED
       s.skipped = s.flags[TxFlagSyncMissing:0] != 0 && !s.flags[TxFlagAborted];
       slots.push_back(s);
@@ -186,6 +195,7 @@ class nbf_pair_test;
     nbf_log::info($sformatf(
                   "%0d slots: %0d events internal, ALIGN %0b, commit before slot %0d, %0d events external, T0_OFFSET %0d",
                   slots.size(), events[0], align, first_b, events[1], t0_offset));
+    if (late_first) nbf_log::info("event 0 of the external frame arrives after its slot");
     if (abort_in_flight)
       nbf_log::info($sformatf("inhibit edge %0d cycles after the start of slot %0d", abort_offset,
                               inhibit_first - 1));
@@ -328,10 +338,14 @@ class nbf_pair_test;
       if (slots[g].early_sync) mon.sync_edge(started + interval / 3);
       if (g + 1 == slots.size()) break;
 
+      // A not-ready first slot begins at FALLBACK_INTERVAL without a sync or the sample grid, and
+      // the sync sent meanwhile is ignored without a count
       if (g + 1 == first_b) begin
+        if (late_first)
+          tx_mem.hold_index[tx_base[1]] = int'((due + fallback + 300 - adc.base) / 2);
         commit_both(due);
         mon.sync_edge(due + FirstSync);
-        slots[g+1].start = aligned(due + FirstSync + SyncLatency);
+        slots[g+1].start = late_first ? due + fallback : aligned(due + FirstSync + SyncLatency);
       end else if (slots[g+1].segment == 0) begin
         slots[g+1].start = aligned(due);
         if (abort_in_flight && g + 2 == inhibit_first)

@@ -29,6 +29,7 @@ transmit event numbers.
 | commit | both blocks committed one after the other, a few cycles after a trigger | the next trigger takes table 0 of the new frame |
 | second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
 | syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
+| late descriptor | on half the seeds event 0 of the external frame is held in memory until 300 cycles after `FALLBACK_INTERVAL`, so its slot begins not ready at the fallback interval | the skipped line takes table 0 |
 
 Event intervals lie between 2,400 and 2,800 cycles (even with `ALIGN`),
 `FALLBACK_INTERVAL` is 2,600 and `T0_OFFSET` lies between 0 and 400, so every
@@ -40,7 +41,7 @@ it places the inhibit edges, the commit and the next sync, and it works out the
 cycle in which the next slot must begin, which it then checks. The first slot
 of each frame is the exception: its start depends on the descriptor fetch, so
 only the first slot of the external frame is pinned, by a sync 400 cycles after
-its frame starts. Both error logs are popped every 600 cycles.
+its frame starts or, when its descriptor is held, by the fallback interval. Both error logs are popped every 600 cycles.
 
 ## Checks
 
