@@ -18,8 +18,9 @@ tests=$(grep -v '^\s*#' "$list" | grep . || true)
 # Both blocks share the common packages and units, which Verilator must see once
 mkdir -p "$out/reduced"
 awk '!seen[$0]++' "$rx_f" "$tx_f" >"$out/rtl.f"
+read -r -a extra <<<"${NBF_VFLAGS:-}"
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps "${extra[@]}" \
   -f "$out/rtl.f" -f dv/pair/pair.f --top-module nbf_pair_tb \
   -DNBF_TB_NCH=16 -DNBF_TB_NBEAM=2 -DNBF_PAIR_TX_NCH=16 \
   -Mdir "$out/reduced" -o Vnbf_pair_tb >"$out/reduced/build.log" 2>&1 ||

@@ -43,6 +43,8 @@ class nbf_pair_test;
   int abort_offset;
   // Event 0 of the external frame held in memory past FALLBACK_INTERVAL, so its slot is NOT_READY
   bit late_first;
+  // Where in the interval before the external frame the commits start, in percent of the room
+  int commit_place;
   bit plant;
   int early_syncs;
   nbf_pair_slot slots[$];
@@ -146,6 +148,7 @@ class nbf_pair_test;
     end
 
     late_first = rng.chance(50);
+    commit_place = rng.range(0, 100);
     missing = rng.range(1, events[1] - 2);
     late = pick_other(1, events[1] - 1, missing);
     early = rng.range(0, events[1] - 2);
@@ -193,8 +196,8 @@ class nbf_pair_test;
     end
 
     nbf_log::info($sformatf(
-                  "%0d slots: %0d events internal, ALIGN %0b, commit before slot %0d, %0d events external, T0_OFFSET %0d",
-                  slots.size(), events[0], align, first_b, events[1], t0_offset));
+                  "%0d slots: %0d events internal, ALIGN %0b, commit at %0d %% of the interval before slot %0d, %0d events external, T0_OFFSET %0d",
+                  slots.size(), events[0], align, commit_place, first_b, events[1], t0_offset));
     if (late_first) nbf_log::info("event 0 of the external frame arrives after its slot");
     if (abort_in_flight)
       nbf_log::info($sformatf("inhibit edge %0d cycles after the start of slot %0d", abort_offset,
@@ -343,6 +346,7 @@ class nbf_pair_test;
       if (g + 1 == first_b) begin
         if (late_first)
           tx_mem.hold_index[tx_base[1]] = int'((due + fallback + 300 - adc.base) / 2);
+        repeat (int'((due - 150 - mon.cycle) * commit_place / 100)) @(mon.tick);
         commit_both(due);
         mon.sync_edge(due + FirstSync);
         slots[g+1].start = late_first ? due + fallback : aligned(due + FirstSync + SyncLatency);

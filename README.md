@@ -80,7 +80,8 @@ The test command is `make ci`, which `.ci/run` calls after installing ccache
 and the Python packages. It starts `make formal` at once and runs `make lint`
 and `make elab` beside it, and `make test`, `make coverage` and `make mutants`
 one after the other, also beside the proofs.
-`make test` includes the fault campaign (`make faults`). Verilator 5, slang,
+`make test` includes the fault campaign (`make faults`) and the pairing test of
+the two blocks (`make test-pair`). Verilator 5, slang,
 Yosys, SymbiYosys, eqy and Python 3.11 come with the machine image and are
 checked, not installed. The targets outside CI are `make accuracy`,
 `make delays`, `make soak`, `make synth`, `make pnr UNIT=<unit>` with `make pnr-report`,

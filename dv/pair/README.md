@@ -26,7 +26,7 @@ transmit event numbers.
 | first frame | internal mode, 5 to 7 events, repeated until the commit, `ALIGN` on half the seeds | `FRAME_LINES` equal to the event count, lines of 900 to 1,100 samples |
 | damage | one descriptor with a wrong CRC and one with `SLVERR` on word 7, both in every repeat | none |
 | inhibit | `inhibit_i` high over 2 or 3 slots, rising mid-interval or, on half the seeds, while the event before them is in flight (from one cycle before its slot start) | none |
-| commit | both blocks committed one after the other, a few cycles after a trigger | the next trigger takes table 0 of the new frame |
+| commit | both blocks committed one after the other, anywhere from the trigger to 150 cycles before the slot boundary | the next trigger takes table 0 of the new frame |
 | second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
 | syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
 | late descriptor | on half the seeds event 0 of the external frame is held in memory until 300 cycles after `FALLBACK_INTERVAL`, so its slot begins not ready at the fallback interval | the skipped line takes table 0 |
