@@ -15,6 +15,10 @@ Units
      - Job
    * - ``nbf_rst_sync``
      - reset release synchronizer (two flops)
+   * - ``nbf_rst_retime``
+     - one reset flop at the entry of every unit below, asserted at once and
+       released on the edge after the synchronizer, so every unit leaves reset
+       on the same edge and its reset tree starts beside it
    * - ``nbf_ingest``
      - phase lock, alignment check, saturation and stuck detection, channel
        event ages, health mask

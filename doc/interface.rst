@@ -55,9 +55,12 @@ Clock, reset and the sample period
 ----------------------------------
 
 The block has one clock ``clk_i`` at 96 MHz and one asynchronous active-low
-reset ``rst_ni``. The release of ``rst_ni`` is synchronized inside the block,
-so the internal reset ends on the second rising edge of ``clk_i`` after
-``rst_ni`` rises. Reset clears every control register, every queue and the
+reset ``rst_ni``. The release of ``rst_ni`` is synchronized inside the block
+by two flops and retimed by one more flop at the entry of every unit, so the
+internal reset ends on the third rising edge of ``clk_i`` after ``rst_ni``
+rises, on the same edge in every unit. The cycle after that edge is the first
+cycle out of reset: an APB access held across the release completes in it,
+and ``m_axi_rready_o`` is high in it. Reset clears every control register, every queue and the
 register file to the values given below. Because there is one clock domain, a
 reset always resets the whole block. While the internal reset is asserted:
 

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/nbf_pkg.sv
 rtl/nbf_rst_sync.sv
+rtl/nbf_rst_retime.sv
 rtl/nbf_sram_1p.sv
 rtl/nbf_sram_2p.sv
 rtl/nbf_fifo.sv

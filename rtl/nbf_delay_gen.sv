@@ -38,6 +38,15 @@ module nbf_delay_gen
     output logic                               clamp_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned NL = NCH * NBEAM;
@@ -80,8 +89,8 @@ module nbf_delay_gen
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       run_q <= 1'b0;
     end else begin
       run_q <= run_d;
@@ -98,7 +107,7 @@ module nbf_delay_gen
         .NCH(NCH)
     ) u_beam (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_ni     (rst_n),
         .phase_i    (phase_i),
         .activate_i (activate),
         .run_i      (run_q & beam_in_use[b]),
@@ -127,7 +136,7 @@ module nbf_delay_gen
 
       nbf_delay_lane u_lane (
           .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
+          .rst_ni    (rst_n),
           .clear_i   (lp_clear_i),
           .write_i   (lane_write[Lane]),
           .tau0_i    (lp_i.tau0),
@@ -150,8 +159,8 @@ module nbf_delay_gen
   // and send one pulse at the tick.
   assign clamp_d = phase_i & (|beam_clamp);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       clamp_q <= 1'b0;
     end else begin
       clamp_q <= clamp_d;

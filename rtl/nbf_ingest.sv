@@ -30,6 +30,15 @@ module nbf_ingest
     output logic [        NCH-1:0] mask_mis_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned LockCycles = 16;
@@ -114,8 +123,8 @@ module nbf_ingest
   // unlocked, which covers the first locked period.
   assign capture = !locked_q || phase_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q      <= '0;
       valid_prev_q <= '0;
     end else begin
@@ -157,8 +166,8 @@ module nbf_ingest
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       group_count_q <= '0;
       group_valid_q <= 1'b0;
       group_odd_q   <= 1'b0;
@@ -169,8 +178,8 @@ module nbf_ingest
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       even_sum_q <= '0;
       odd_sum_q  <= '0;
     end else if (lock_state_q == LockIdle) begin
@@ -206,8 +215,8 @@ module nbf_ingest
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lock_state_q <= LockIdle;
       window_q     <= '0;
       parity_q     <= 1'b0;
@@ -221,8 +230,8 @@ module nbf_ingest
   // Sample period
   // Before the lock phase_o keeps toggling. It holds for one cycle at the lock
   // when the lock cycle falls on the same phase as the cycle before.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       locked_q <= 1'b0;
       phase_q  <= 1'b0;
       period_q <= '0;
@@ -246,8 +255,8 @@ module nbf_ingest
   // Stuck limit
   // We compare the old run with STUCK_RUN - 1 so the increment and the compare
   // run in parallel.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stuck_check_q <= 1'b0;
       stuck_limit_q <= '0;
     end else begin
@@ -284,8 +293,8 @@ module nbf_ingest
     assign event_stuck[c] = stuck_check_q && run_continues && (run_q >= stuck_limit_q);
 
     // Stuck run
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         run_q <= '0;
       end else if (lock_now) begin
         run_q <= '0;
@@ -299,8 +308,8 @@ module nbf_ingest
     end
 
     // Event ages
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         age_sat_q   <= AgeMax;
         age_stuck_q <= AgeMax;
         age_mis_q   <= AgeMax;
@@ -328,8 +337,8 @@ module nbf_ingest
     end
 
     // Age query
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         mask_sat_q[c]   <= 1'b0;
         mask_stuck_q[c] <= 1'b0;
         mask_mis_q[c]   <= 1'b0;
@@ -344,8 +353,8 @@ module nbf_ingest
   // Output stage
   // smp_data_q doubles as the previous written sample of the stuck check, so
   // it restarts at zero with the lock.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       smp_valid_q   <= 1'b0;
       smp_idx_q     <= '0;
       smp_data_q    <= '0;
@@ -367,8 +376,8 @@ module nbf_ingest
   end
 
   // Health mask
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stuck_since_q <= '0;
       mis_since_q   <= '0;
       excluded_q    <= '0;

@@ -47,6 +47,15 @@ module nbf_interp
     output token_t                                tok_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned EngineLatency = 6;
   localparam int unsigned TapsW = NumTaps * SampleW;
 
@@ -60,8 +69,8 @@ module nbf_interp
   logic slot_valid;
   logic activate;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       phase_q        <= 1'b0;
       period_start_q <= 1'b0;
     end else begin
@@ -78,8 +87,8 @@ module nbf_interp
   logic valid_q[EngineLatency];
   logic sel_q  [EngineLatency];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int stage = 0; stage < EngineLatency; stage++) begin
         valid_q[stage] <= 1'b0;
         sel_q[stage]   <= 1'b0;
@@ -103,7 +112,7 @@ module nbf_interp
       .token_type_t(token_t)
   ) u_token_delay (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .strobe_i(period_start),
       .tok_i   (tok_i),
       .strobe_o(tok_valid_o),
@@ -150,7 +159,7 @@ module nbf_interp
 
       nbf_interp_engine u_engine (
           .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
+          .rst_ni       (rst_n),
           .lp_clear_i   (lp_clear_i),
           .lp_wr_i      (lane_wr),
           .lp_weight_i  (lp_i.weight),

@@ -63,6 +63,15 @@ module nbf_line_ctrl
     output logic          [     NCH-1:0] last_excl_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned QueueIdxW = $clog2(LineQueueDepth);
@@ -446,8 +455,8 @@ module nbf_line_ctrl
     cut_d.length  = LenW'(since_trigger - WidxW'(Gap));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       period_q          <= '0;
       swap_ready_q      <= '0;
       cut_w0_q          <= '0;
@@ -480,7 +489,7 @@ module nbf_line_ctrl
 
   nbf_line_trigger u_trigger (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .enable_i           (enable_i),
       .commit_i           (commit_i),
       .stop_i             (stop_i),
@@ -506,7 +515,7 @@ module nbf_line_ctrl
 
   nbf_line_fetch u_fetch (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .commit_i           (commit_i),
       .stop_i             (stop_i),
       .phase_i            (phase_i),
@@ -561,7 +570,7 @@ module nbf_line_ctrl
       .RepW(RepW)
   ) u_records (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .phase_i             (phase_i),
       .head_ready_i        (head_ready),
       .head_line_i         (queue_q[head_idx].line_no),
@@ -581,7 +590,7 @@ module nbf_line_ctrl
       .SlotW(QueueIdxW)
   ) u_timing (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .phase_i             (phase_i),
       .out_shift_i         (out_shift_i),
       .clamp_i             (clamp_i),
@@ -630,8 +639,8 @@ module nbf_line_ctrl
   logic swap_seen_q;
   logic [LineW-1:0] swap_step;
   assign swap_step = swap_line - swap_last_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       swap_last_q <= '0;
       swap_seen_q <= 1'b0;
     end else begin

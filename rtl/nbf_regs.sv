@@ -55,6 +55,15 @@ module nbf_regs
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned NumFlags = 13;
@@ -193,7 +202,7 @@ module nbf_regs
 
   // Ready follows the synchronized reset itself, so an access held across the
   // release completes in the first cycle out of reset
-  assign ready        = rst_ni;
+  assign ready        = rst_n;
 
   assign access       = psel_i && penable_i && ready;
   assign write_access = access && pwrite_i;
@@ -319,8 +328,8 @@ module nbf_regs
   // new commit stays pending for the next activate.
   assign coef_commit = write_hit && reg_addr == RegCtrl && strobe_low && pwdata_i[3];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       enable_q       <= 1'b0;
       commit_q       <= 1'b0;
       stop_q         <= 1'b0;
@@ -338,8 +347,8 @@ module nbf_regs
   end
 
   // Frame shadow and settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_base_q   <= '0;
       frame_stride_q <= '0;
       frame_lines_q  <= 16'd1;
@@ -381,8 +390,8 @@ module nbf_regs
   end
 
   // Coefficient banks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int i = 0; i < NumCoefs; i++) begin
         coef_shadow_q[i] <= (i % NumTaps == 1) ? CoefUnity : '0;
         coef_active_q[i] <= (i % NumTaps == 1) ? CoefUnity : '0;
@@ -401,8 +410,8 @@ module nbf_regs
   // End-of-line beat
   // The beat is registered first to keep the stream handshake off the counter
   // paths.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       eol_valid_q     <= 1'b0;
       eol_line_q      <= '0;
       eol_delivered_q <= '0;
@@ -420,8 +429,8 @@ module nbf_regs
   assign eol_damaged = eol_valid_q && (eol_flags_q[NumFlags-1:0] != '0);
 
   // Last line
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       last_line_q      <= '0;
       last_flags_q     <= '0;
       last_delivered_q <= '0;
@@ -460,8 +469,8 @@ module nbf_regs
   for (genvar i = 0; i < NumCounters; i++) begin : g_cnt
     assign cnt_reach_max[i] = cnt_inc[i] && !cnt_clear && (cnt_q[i] == CntMax - 1'b1);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         cnt_q[i] <= '0;
       end else if (cnt_clear) begin
         cnt_q[i] <= CntW'(cnt_inc[i]);
@@ -485,8 +494,8 @@ module nbf_regs
   assign log_lose = eol_damaged && !log_clear && log_count_kept == LogCountW'(ErrLogDepth);
   assign log_write_ptr = log_clear ? '0 : log_tail_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       log_head_q     <= '0;
       log_tail_q     <= '0;
       log_count_q    <= '0;
@@ -540,8 +549,8 @@ module nbf_regs
   assign irq_enable_d = (write_hit && reg_addr == RegIrqEnable && strobe_low) ?
       pwdata_i[NumIrq-1:0] : irq_enable_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;

@@ -32,6 +32,15 @@ module nbf_sample_mem
     output logic [NCH*NBEAM*NumTaps*SampleW-1:0] taps_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned PairIdxW = WidxW - 1;
@@ -87,8 +96,8 @@ module nbf_sample_mem
 
   assign cycle_next = {period_i[CycleW-2:0], phase_i} + CycleW'(1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       grant_a_q <= '0;
       grant_b_q <= '0;
     end else begin
@@ -115,8 +124,8 @@ module nbf_sample_mem
 
   assign odd_valid = smp_valid_i & smp_idx_i[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_en_q   <= 1'b0;
       wr_pair_q <= '0;
       written_q <= '0;
@@ -147,8 +156,8 @@ module nbf_sample_mem
   logic [PairAddrW:0] stored_q;
   logic [  WidxW-1:0] newest;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stored_q <= '0;
     end else if (wr_en_q) begin
       if (wr_pair_q != written_q) begin
@@ -197,7 +206,7 @@ module nbf_sample_mem
         .WIDTH(PairW)
     ) u_ring (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .a_en_i   (a_en),
         .a_we_i   (wr_en_q),
         .a_addr_i (a_addr),
@@ -224,7 +233,7 @@ module nbf_sample_mem
           .LookaheadPairs(LookaheadPairs)
       ) u_lane (
           .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
+          .rst_ni   (rst_n),
           .phase_i  (phase_i),
           .start_i  (lt_i.start),
           .compute_i(lt_i.compute),

@@ -29,6 +29,15 @@ module nbf_stream_out
     output logic                  m_axis_tlast_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned MergeW = 24;
@@ -116,8 +125,8 @@ module nbf_stream_out
   // in front of the FIFO write enable needs most of a period. We therefore
   // register the token and beat before any use, and everything below sees them
   // one cycle late.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tok_valid_q  <= 1'b0;
       tok_q        <= '0;
       beat_valid_q <= 1'b0;
@@ -254,8 +263,8 @@ module nbf_stream_out
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cur_valid_q     <= 1'b0;
       cur_line_q      <= '0;
       cur_sat_q       <= 1'b0;
@@ -287,7 +296,7 @@ module nbf_stream_out
       .DEPTH(StatusQueueDepth)
   ) u_status_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (queue_push),
       .data_i (queue_in),
       .pop_i  (queue_pop),
@@ -302,7 +311,7 @@ module nbf_stream_out
       .DEPTH(OutFifoDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (fifo_push),
       .data_i (fifo_in),
       .pop_i  (fifo_pop),
@@ -333,8 +342,8 @@ module nbf_stream_out
 `ifndef SYNTHESIS
   // End-of-line beats must enter the FIFO with consecutive line numbers
   logic [LineW-1:0] eol_expect_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       eol_expect_q <= '0;
     end else if (fifo_push && fifo_in.eol) begin
       eol_expect_q <= fifo_in.data[LineW-1:0] + 1'b1;

@@ -29,6 +29,15 @@ module nbf_sum
     output token_t                         tok_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Levels = $clog2(NCH);
   localparam int unsigned TreeLatency = (Levels + 1) / 2;
   localparam int unsigned GainLatency = 6;
@@ -87,8 +96,8 @@ module nbf_sum
     ctrl_in.beams_log2 = tok_valid_i ? tok_i.beams_log2 : beams_log2_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_shift_q  <= '0;
       beams_log2_q <= '0;
       for (int stage = 0; stage < CtrlDepth; stage++) begin
@@ -131,7 +140,7 @@ module nbf_sum
         .LATENCY(TreeLatency)
     ) u_contrib_tree (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(rst_n),
         .data_i(contrib_i[e*NCH*ContribW+:NCH*ContribW]),
         .sum_o (tree_sum)
     );
@@ -142,7 +151,7 @@ module nbf_sum
         .LATENCY(TreeLatency)
     ) u_active_tree (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(rst_n),
         .data_i(active_bits),
         .sum_o (active_count)
     );
@@ -153,13 +162,13 @@ module nbf_sum
         .LATENCY(TreeLatency)
     ) u_included_tree (
         .clk_i (clk_i),
-        .rst_ni(rst_ni),
+        .rst_ni(rst_n),
         .data_i(included_bits),
         .sum_o (included_count)
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         for (int stage = 0; stage < TreeLatency; stage++) begin
           lane_sat_q[stage] <= 1'b0;
         end
@@ -240,8 +249,8 @@ module nbf_sum
     logic                       sat_q;
     logic                       noch_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         for (int stage = 0; stage < FlagStages; stage++) begin
           none_active_q[stage]   <= 1'b0;
           none_included_q[stage] <= 1'b0;
@@ -264,8 +273,8 @@ module nbf_sum
     assign round_beams_log2 = ctrl_q[TreeLatency+FlagStages-1].beams_log2;
     assign beam_in_use      = (2 * e + 32'(round_sel)) < (1 << round_beams_log2);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         sample_q <= '0;
         sat_q    <= 1'b0;
         noch_q   <= 1'b0;
@@ -311,8 +320,8 @@ module nbf_sum
   assign beat_in_valid = ctrl_q[CtrlDepth-1].valid;
   assign beat_in_sel   = ctrl_q[CtrlDepth-1].sel;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_q       <= '0;
       beat_valid_q <= 1'b0;
       even_sat_q   <= 1'b0;
@@ -350,7 +359,7 @@ module nbf_sum
       .token_type_t(token_t)
   ) u_token_delay (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .strobe_i(tok_valid_i),
       .tok_i   (tok_i),
       .strobe_o(tok_valid_o),

@@ -69,6 +69,15 @@ module nbf_table_fetch
     output logic [NBEAM*CodeW*NCH-1:0] seg_codes_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned WordsLsb = 43;
@@ -113,7 +122,7 @@ module nbf_table_fetch
       .OUTSTANDING(OUTSTANDING)
   ) u_reader (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .start_i          (start_i),
       .start_addr_i     (start_addr_i),
       .start_min_words_i(start_min_words),
@@ -161,7 +170,7 @@ module nbf_table_fetch
       .NBEAM(NBEAM)
   ) u_parser (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .start_i          (start_i),
       .kill_i           (kill),
       .beams_log2_i     (beams_log2_q),
@@ -205,7 +214,7 @@ module nbf_table_fetch
       .NBEAM(NBEAM)
   ) u_buffers (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .flush_i        (kill),
       .activate_i     (activate_i),
       .beams_log2_i   (beams_log2_q),
@@ -249,8 +258,8 @@ module nbf_table_fetch
   assign kill = start_i || cancel_i || reject;
   assign reader_stop = cancel_i || reject || finish;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       busy_q <= 1'b0;
       good_q <= 1'b0;
       crc_ok_q <= 1'b0;
@@ -278,8 +287,8 @@ module nbf_table_fetch
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beams_log2_q <= '0;
       half_q <= 1'b0;
       first_q <= '0;
@@ -295,8 +304,8 @@ module nbf_table_fetch
   end
 
   // Results
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       result_valid_o <= 1'b0;
       result_o <= '0;
     end else begin
@@ -330,8 +339,8 @@ module nbf_table_fetch
   end
 
   // Lane parameter clear and segment count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lp_clear_o  <= 1'b0;
       good_segs_q <= '0;
       seg_count_o <= '0;

@@ -30,4 +30,13 @@ if {[current_design] eq "nbf_top"} {
   set_input_delay  -min 0.3 -clock core_clock -reference_pin $reference $inputs
   set_output_delay -max 3.5 -clock core_clock -reference_pin $reference $outputs
   set_output_delay -min 0.3 -clock core_clock -reference_pin $reference $outputs
+
+  # Reset budget
+  # rst_ni enters the unit only at the asynchronous reset pin of its retiming
+  # flop (nbf_rst_retime), which sits at the entry of the unit, and no other
+  # cell of the unit sees it. The inside of the unit is one wire into one flop,
+  # so the outside gets two thirds of the period instead of one third: the wire
+  # from the synchronizer of the top to the nine retiming flops across the die.
+  # The recovery check of that flop stays timed, and the minimum delay stays.
+  set_input_delay  -max 7.0 -clock core_clock -reference_pin $reference [get_ports rst_ni]
 }

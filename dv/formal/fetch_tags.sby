@@ -20,11 +20,12 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS nbf_pkg.sv nbf_fv_crc32.sv nbf_tf_reader.sv nbf_tf_parser.sv nbf_fv_buffers.sv nbf_table_fetch.sv nbf_fv_fetch.sv --top nbf_fv_fetch
+read_slang -D SYNTHESIS nbf_pkg.sv nbf_rst_retime.sv nbf_fv_crc32.sv nbf_tf_reader.sv nbf_tf_parser.sv nbf_fv_buffers.sv nbf_table_fetch.sv nbf_fv_fetch.sv --top nbf_fv_fetch
 prep -top nbf_fv_fetch
 
 [files]
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_assert.svh
 nbf_fv_crc32.sv
 ../../rtl/nbf_tf_reader.sv

@@ -14,13 +14,14 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS nbf_pkg.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_fetch.sv nbf_line_ctrl.sv nbf_line_check.sv --top nbf_line_check
+read_slang -D SYNTHESIS nbf_pkg.sv nbf_rst_retime.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_fetch.sv nbf_line_ctrl.sv nbf_line_check.sv --top nbf_line_check
 cutpoint w:u_line_ctrl.window_* w:u_line_ctrl.lt_o w:u_line_ctrl.run_slot w:u_line_ctrl.timing_busy
 prep -top nbf_line_check
 async2sync
 
 [files]
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_line_trigger.sv
 ../../rtl/nbf_line_records.sv

@@ -8,6 +8,7 @@ module nbf_fv_fetch
     parameter int unsigned OUTSTANDING = 2
 ) (
     input logic                          clk_i,
+    input logic                          rst_pre_ni,
     input logic                          start_i,
     input logic      [     AxiAddrW-1:0] start_addr_i,
     input line_cfg_t                     start_cfg_i,
@@ -33,6 +34,10 @@ module nbf_fv_fetch
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_n = !init_q;
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle
+  // ahead, and the reset inside it is rst_n
+  always_comb assume (rst_n == u_fetch.rst_n);
 
   // Design
   logic                                busy;
@@ -68,7 +73,7 @@ module nbf_fv_fetch
       .OUTSTANDING(OUTSTANDING)
   ) u_fetch (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_pre_ni),
       .start_i        (start_i),
       .start_addr_i   (start_addr_i),
       .start_cfg_i    (start_cfg_i),

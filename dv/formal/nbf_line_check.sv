@@ -4,6 +4,7 @@ module nbf_line_check
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       rst_pre_ni,
     input logic                       enable_i,
     input logic                       commit_i,
     input logic                       stop_i,
@@ -59,7 +60,7 @@ module nbf_line_check
       .NBEAM(2)
   ) u_line_ctrl (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_pre_ni),
       .enable_i         (enable_i),
       .commit_i         (commit_i),
       .stop_i           (stop_i),
@@ -125,6 +126,10 @@ module nbf_line_check
 
   // Environment: reset first, and the queue bound that line_queue is written to prove. Here the
   // period input and the timing outputs are free, so the bound has to be assumed.
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_line_ctrl.rst_n);
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);

@@ -4,6 +4,7 @@ module nbf_line_commit_fv
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       rst_pre_ni,
     input logic                       enable_i,
     input logic                       commit_i,
     input logic                       stop_i,
@@ -54,7 +55,7 @@ module nbf_line_commit_fv
       .NBEAM(2)
   ) u_line_ctrl (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_pre_ni),
       .enable_i         (enable_i),
       .commit_i         (commit_i),
       .stop_i           (stop_i),
@@ -101,6 +102,10 @@ module nbf_line_commit_fv
   logic started_q = 1'b0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_line_ctrl.rst_n);
 
   always_comb begin
     if (!started_q) begin

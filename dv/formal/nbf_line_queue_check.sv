@@ -4,6 +4,7 @@ module nbf_line_queue_check
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       rst_pre_ni,
     input logic                       enable_i,
     input logic                       commit_i,
     input logic                       stop_i,
@@ -103,7 +104,7 @@ module nbf_line_queue_check
       .NBEAM(2)
   ) u_line_ctrl (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_pre_ni),
       .enable_i         (enable_i),
       .commit_i         (commit_i),
       .stop_i           (stop_i),
@@ -145,6 +146,10 @@ module nbf_line_queue_check
       .last_mis_o       (last_mis),
       .last_excl_o      (last_excl)
   );
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_line_ctrl.rst_n);
 
   always_comb begin
     if (!started_q) begin

@@ -4,6 +4,7 @@ module nbf_regs_fv
 (
     input logic                        clk_i,
     input logic                        rst_ni,
+    input logic                        rst_pre_ni,
     input logic                        psel_i,
     input logic                        penable_i,
     input logic                        pwrite_i,
@@ -61,7 +62,7 @@ module nbf_regs_fv
       .NCH(Channels)
   ) u_regs (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_pre_ni),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -102,6 +103,10 @@ module nbf_regs_fv
   logic started_q = 1'b0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_regs.rst_n);
 
   always_comb begin
     if (!started_q) begin

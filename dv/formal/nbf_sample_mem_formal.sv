@@ -198,6 +198,8 @@ module nbf_sample_mem_formal
 
   always_comb begin
     if (first_q) begin
+      // Out of reset from the start, as rst_ni stays high: the retiming flop too
+      assume (dut.rst_n);
       assume (dut.written_q == written_at_start);
       assume (dut.wr_pair_q == written_at_start - PairIdxW'(1));
       assume (!dut.wr_en_q);

@@ -4,6 +4,7 @@ module nbf_stream_check
 (
     input logic                  clk_i,
     input logic                  rst_ni,
+    input logic                  rst_pre_ni,
     input logic                  tok_valid_i,
     input token_t                tok_i,
     input logic                  beat_valid_i,
@@ -24,7 +25,7 @@ module nbf_stream_check
 
   nbf_stream_out u_stream (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_pre_ni),
       .tok_valid_i    (tok_valid_i),
       .tok_i          (tok_i),
       .beat_valid_i   (beat_valid_i),
@@ -68,6 +69,10 @@ module nbf_stream_check
 
   // Environment: reset first, records in line order as line control sends them, a beat with
   // every data token, and fewer than 2^23 lines waiting in the merge counter
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_stream.rst_n);
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);

@@ -12,11 +12,12 @@ depth 4
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D NBF_FV_COMMIT --top nbf_regs_fv nbf_pkg.sv nbf_regs.sv nbf_regs_fv.sv
+read_slang -D SYNTHESIS -D NBF_FV_COMMIT --top nbf_regs_fv nbf_pkg.sv nbf_rst_retime.sv nbf_regs.sv nbf_regs_fv.sv
 prep -top nbf_regs_fv
 
 [files]
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_regs.sv
 nbf_regs_fv.sv

@@ -15,7 +15,7 @@ multiclock off
 abc bmc3
 
 [script]
-read_slang -I . nbf_pkg.sv nbf_sram_2p.sv nbf_lane_reader.sv nbf_sample_mem.sv nbf_sample_mem_formal.sv --top nbf_sample_mem_formal
+read_slang -I . nbf_pkg.sv nbf_rst_retime.sv nbf_sram_2p.sv nbf_lane_reader.sv nbf_sample_mem.sv nbf_sample_mem_formal.sv --top nbf_sample_mem_formal
 prep -top nbf_sample_mem_formal
 flatten
 opt_clean
@@ -23,6 +23,7 @@ opt_clean
 [files]
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_sram_2p.sv
 ../../rtl/nbf_lane_reader.sv
 ../../rtl/nbf_sample_mem.sv

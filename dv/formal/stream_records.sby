@@ -11,12 +11,13 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS nbf_pkg.sv nbf_fifo.sv nbf_stream_out.sv nbf_stream_check.sv --top nbf_stream_check
+read_slang -D SYNTHESIS nbf_pkg.sv nbf_rst_retime.sv nbf_fifo.sv nbf_stream_out.sv nbf_stream_check.sv --top nbf_stream_check
 prep -top nbf_stream_check
 async2sync
 
 [files]
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_fifo.sv
 ../../rtl/nbf_stream_out.sv
 ../../rtl/nbf_assert.svh

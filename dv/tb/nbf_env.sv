@@ -127,7 +127,9 @@ class nbf_env;
     repeat (5) @(posedge ctl.clk);
     #1;
     ctl.rst_n = 1'b1;
-    repeat (4) @(ctl.cb);
+    // The first access goes out two edges after the block leaves reset
+    @(ctl.cb iff ctl.block_rst_n === 1'b1);
+    @(ctl.cb);
   endtask
 
   task hang_watch();

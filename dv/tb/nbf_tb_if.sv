@@ -6,17 +6,19 @@ interface nbf_ctl_if (
 );
   logic rst_n;
   logic block_rst_n;
-  logic [1:0] sync;
+  logic [2:0] sync;
   longint cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the second rising edge after rst_n rises
+  // The block leaves reset on the third rising edge after rst_n rises: two
+  // edges in the synchronizer of the top and one in the retiming flop at the
+  // entry of every unit
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync <= 2'b00;
-    else sync <= {sync[0], 1'b1};
+    if (!rst_n) sync <= 3'b000;
+    else sync <= {sync[1:0], 1'b1};
   end
-  assign block_rst_n = sync[1];
+  assign block_rst_n = sync[2];
 
   clocking cb @(posedge clk);
     default input #1step;

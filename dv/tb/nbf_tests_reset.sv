@@ -94,8 +94,8 @@ class nbf_tests_reset extends nbf_tests_regs;
   endfunction
 
   // Outputs are checked in the middle of every cycle from the fall of rst_ni until the
-  // internal reset ends on the second edge after its rise, which the control interface
-  // models with its own two-flop synchronizer.
+  // internal reset ends on the third edge after its rise, which the control interface
+  // models with its own three flops (the synchronizer and the retiming flop of the units).
   task apply_reset(int cycles);
     int edges = 0;
     @(posedge env.ctl.clk);
@@ -114,8 +114,8 @@ class nbf_tests_reset extends nbf_tests_regs;
       edges++;
       check_quiet($sformatf("%0d edges after the release of rst_ni", edges));
     end
-    if (edges != 2)
-      nbf_log::error($sformatf("internal reset model ended after %0d edges, expected 2", edges));
+    if (edges != 3)
+      nbf_log::error($sformatf("internal reset model ended after %0d edges, expected 3", edges));
     env.enabled = 1'b0;
   endtask
 
@@ -166,6 +166,8 @@ class nbf_tests_reset extends nbf_tests_regs;
     if (env.apb.vif.psel !== 1'b1 || env.apb.vif.penable !== 1'b1)
       nbf_log::error("apb: held access not in its access phase in the first cycle after reset");
     else if (env.apb.vif.pready !== 1'b1) late_ready("held read");
+    else if (env.mem.vif.rready !== 1'b1)
+      nbf_log::error("rready low in the first cycle after reset");
     else if (env.apb.vif.prdata !== expected || env.apb.vif.pslverr !== 1'b0)
       nbf_log::error($sformatf(
                      "apb: 0x%03h reads 0x%08h pslverr %b in the first cycle after reset, expected 0x%08h",

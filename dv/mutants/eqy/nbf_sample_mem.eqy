@@ -1,12 +1,12 @@
 # nbf_sample_mem with its SRAM model and lane readers against its mutated copy
 [gold]
-read_slang @GOLD@/nbf_pkg.sv @GOLD@/nbf_sram_2p.sv @GOLD@/nbf_lane_reader.sv @GOLD@/nbf_sample_mem.sv +incdir+@GOLD@ --top nbf_sample_mem -G NCH=2 -G NBEAM=4
+read_slang @GOLD@/nbf_pkg.sv @GOLD@/nbf_rst_retime.sv @GOLD@/nbf_sram_2p.sv @GOLD@/nbf_lane_reader.sv @GOLD@/nbf_sample_mem.sv +incdir+@GOLD@ --top nbf_sample_mem -G NCH=2 -G NBEAM=4
 prep -top nbf_sample_mem
 flatten
 opt -full
 
 [gate]
-read_slang @GATE@/nbf_pkg.sv @GATE@/nbf_sram_2p.sv @GATE@/nbf_lane_reader.sv @GATE@/nbf_sample_mem.sv +incdir+@GATE@ --top nbf_sample_mem -G NCH=2 -G NBEAM=4
+read_slang @GATE@/nbf_pkg.sv @GATE@/nbf_rst_retime.sv @GATE@/nbf_sram_2p.sv @GATE@/nbf_lane_reader.sv @GATE@/nbf_sample_mem.sv +incdir+@GATE@ --top nbf_sample_mem -G NCH=2 -G NBEAM=4
 prep -top nbf_sample_mem
 flatten
 opt -full

@@ -1,11 +1,11 @@
 # nbf_sum at the reduced size against its mutated copy
 [gold]
-read_slang @GOLD@/nbf_pkg.sv @GOLD@/nbf_sum_tree.sv @GOLD@/nbf_token_delay.sv @GOLD@/nbf_sum.sv +incdir+@GOLD@ --top nbf_sum -G NCH=16 -G NBEAM=2
+read_slang @GOLD@/nbf_pkg.sv @GOLD@/nbf_rst_retime.sv @GOLD@/nbf_sum_tree.sv @GOLD@/nbf_token_delay.sv @GOLD@/nbf_sum.sv +incdir+@GOLD@ --top nbf_sum -G NCH=16 -G NBEAM=2
 prep -top nbf_sum
 flatten
 
 [gate]
-read_slang @GATE@/nbf_pkg.sv @GATE@/nbf_sum_tree.sv @GATE@/nbf_token_delay.sv @GATE@/nbf_sum.sv +incdir+@GATE@ --top nbf_sum -G NCH=16 -G NBEAM=2
+read_slang @GATE@/nbf_pkg.sv @GATE@/nbf_rst_retime.sv @GATE@/nbf_sum_tree.sv @GATE@/nbf_token_delay.sv @GATE@/nbf_sum.sv +incdir+@GATE@ --top nbf_sum -G NCH=16 -G NBEAM=2
 prep -top nbf_sum
 flatten
 

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/nbf_pkg.sv
+rtl/nbf_rst_retime.sv
 rtl/nbf_delay_lane.sv
 rtl/nbf_delay_beam.sv
 rtl/nbf_delay_gen.sv

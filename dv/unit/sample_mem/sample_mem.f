@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/nbf_pkg.sv
+rtl/nbf_rst_retime.sv
 rtl/nbf_sram_2p.sv
 rtl/nbf_lane_reader.sv
 rtl/nbf_sample_mem.sv
