@@ -69,13 +69,37 @@ ifeq ($(NBF_UNIT),sample_mem)
 export DIE_AREA  = 0 0 900 700
 export CORE_AREA = 25 25 875 675
 else ifeq ($(NBF_UNIT),table_fetch)
-export DIE_AREA  = 0 0 1300 1150
-export CORE_AREA = 25 25 1275 1125
 # At the platform's density the cells crowd the macro pins, and global routing
 # overflowed on Metal2 and Metal3 there at 17 % average use
 export PLACE_DENSITY = 0.40
+# At 0.40 the automatic macro placement still packed the macros with their pin
+# edges facing each other (weighted congestion 1.77). syn/tf_macros.tcl puts
+# them in a row along the top and the bottom edge with every pin edge facing
+# the logic between the rows and a channel between neighbours. A row is two
+# 784 um boundary memories and two 237 um code memories, so the core is 2,200
+# um wide, and 900 um high leaves about 200 um between the code memories. The
+# I/O pins go on the left and right edges beside the rows.
+export DIE_AREA  = 0 0 2250 950
+export CORE_AREA = 25 25 2225 925
+export MACRO_PLACEMENT_TCL = $(NBF_ROOT)/syn/tf_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
+  -exclude left:0-170 -exclude left:780-950 -exclude right:0-170 -exclude right:780-950
 else
 export CORE_UTILIZATION = 40
+endif
+
+ifeq ($(NBF_UNIT),interp)
+# The interpolator has 1,606 ports, 896 of them the coefficient bank, and each
+# coefficient bit feeds the select of both engines. At the default spacing of
+# two tracks the pin placer packs the coefficient pins at full density into
+# 450 um of the left edge and 400 um of the top edge beside the engines, 104
+# to 119 pins per 100 um (every slot), with an input buffer for each, so 1,792
+# coefficient wires and their buffers crowd one corner of the die. Detailed
+# routing did not finish in two runs with that placement (30,524 violations
+# after its first iteration). Four tracks spread the pins along twice the
+# edge. The die keeps its size: its 4,236 um of edge hold about 2,400 pins at
+# that spacing.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 
 export PRE_CTS_TCL           = $(NBF_ROOT)/syn/pnr_repair.tcl
