@@ -72,8 +72,9 @@ else ifeq ($(NBF_UNIT),table_fetch)
 # At the platform's density the cells crowd the macro pins, and global routing
 # overflowed on Metal2 and Metal3 there at 17 % average use
 export PLACE_DENSITY = 0.40
-# At 0.40 the automatic macro placement still packed the macros with their pin
-# edges facing each other (weighted congestion 1.77). syn/tf_macros.tcl puts
+# At 0.40 placement still reached a weighted congestion of 1.77 next to the
+# macros, which the automatic macro placer had put inside the core with pins
+# on their lower edges only (all on Metal2). syn/tf_macros.tcl puts
 # them in a row along the top and the bottom edge with every pin edge facing
 # the logic between the rows and a channel between neighbours. A row is two
 # 784 um boundary memories and two 237 um code memories, so the core is 2,200

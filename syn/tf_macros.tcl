@@ -2,9 +2,10 @@
 #
 # The eight 1P macros have every signal pin on their lower edge (Metal2), and
 # their supply rails run vertically on Metal4, so they may be mirrored but not
-# turned. Automatic placement packed them into the core with their pin edges
-# facing each other or a neighbour, and the cells that drive and tie those
-# pins crowded the gaps (global routing congestion 1.77 at density 0.40).
+# turned. With automatic macro placement, global routing congestion next to
+# the macros reached 1.77 at a placement density of 0.40, where the cells that
+# drive and tie the pins (about 200 tie-offs per boundary memory) crowd the
+# lower edge of each macro.
 #
 # Here the macros sit in one row along the top edge of the core (R0, pins
 # down) and one along the bottom edge (MX, pins up), so every pin edge faces
