@@ -380,9 +380,18 @@ made up by hold buffers on every register fed from a port, and in the stream
 output those buffers then broke setup (-0.74 ns after global routing at the
 FIFO entries, which timing repair did not recover).
 
-``rst_ni`` of a unit is the synchronized reset and is timed like any other
-input. The false path from ``rst_ni`` and the budgets from the ideal clock
-apply to ``nbf_top`` only.
+``rst_ni`` of a unit is the synchronized reset and stays timed. It enters the
+unit only at the asynchronous reset pin of the unit's retiming flop
+(``nbf_rst_retime``), which releases every unit on the third edge after the
+top's ``rst_ni`` rises and drives the unit's own flops from beside them. The
+inside of the unit is therefore one wire into one flop, and the outside gets
+7.0 ns of the period instead of 3.5 ns for the wire from the synchronizer of
+the top to the nine retiming flops. This is the only port budget that differs
+from the others, and the SDC gives the reason beside it. Before the retiming
+flop, the register file's reset input reached about 3,000 flops through a
+chain of 16 buffers inside the 3.5 ns budget and missed recovery by 0.020 ns.
+The false path from ``rst_ni`` and the budgets from the ideal clock apply to
+``nbf_top`` only.
 
 Hold repair still adds a buffer to many short paths, because the 0.25 ns
 uncertainty also applies to hold and the flow repairs to a 0.2 ns margin.
