@@ -41,7 +41,8 @@ it places the inhibit edges, the commit and the next sync, and it works out the
 cycle in which the next slot must begin, which it then checks. The first slot
 of each frame is the exception: its start depends on the descriptor fetch, so
 only the first slot of the external frame is pinned, by a sync 400 cycles after
-its frame starts or, when its descriptor is held, by the fallback interval. Both error logs are popped every 600 cycles.
+its frame starts or, when its descriptor is held, by the fallback interval.
+Both error logs are popped every 600 cycles.
 
 ## Checks
 
@@ -52,7 +53,7 @@ its frame starts or, when its descriptor is held, by the fallback interval. Both
 | end-of-line beats | one per trigger, line numbers 0, 1, 2 and so on, no flag but `TX_SKIPPED`, which is set exactly when the trigger had `rx_skip_o` |
 | pulsers | some element drives between the start of a fired slot and the next start, none in a skipped slot (an event aborted in flight is not checked) |
 | line data | every line, skipped or not, delivers its full length in data beats |
-| error log | one entry per flagged slot in slot order, with its frame, event, flags and fired bit, and the line of the same index carries `TX_SKIPPED` when the slot did not fire |
+| transmit error log | one entry per flagged slot in slot order, with its frame, event, flags and fired bit, and the line of the same index carries `TX_SKIPPED` when the slot did not fire |
 | receive error log | one entry per skipped slot, in order, with the slot's index as line number and `TX_SKIPPED` as its only flag |
 | counters | each transmit counter against the plan, receive `CNT_LINES` equal to the slots, `CNT_DAMAGED` and `CNT_TX_SKIPPED` equal to the skipped slots, both `ERRLOG_STATUS` empty with nothing lost |
 | end | `FRAME_DONE` set, no frame running, receive block idle |
@@ -74,6 +75,8 @@ A single test runs from `build/pair/logs` as
 trigger and end-of-line beat. The plan is printed at the start of each run.
 `+PLANT` expects slot 0 to be skipped for an inhibit that is never driven, so
 the run must fail.
-Tests that fail against the design are listed with their reasons in
+The runner lets a failing RTL assertion log its error and carry on, so that
+the run still reaches its checks, and then counts the test as failed. Tests
+that fail against the design are listed with their reasons in
 `dv/tests/pair_known_failures.txt`. `NBF_RTL_F` and `NBF_TX_RTL_F` replace
 the file lists of the two blocks.
