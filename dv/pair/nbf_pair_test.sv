@@ -45,6 +45,10 @@ class nbf_pair_test;
   bit late_first;
   // Where in the interval before the external frame the commits start, in percent of the room
   int commit_place;
+  // CTRL.ABORT written after the last event has ended and before its receive trigger, which
+  // must still be sent although the frame has ended
+  bit abort_last;
+  int abort_after;
   bit plant;
   int early_syncs;
   nbf_pair_slot slots[$];
@@ -149,6 +153,13 @@ class nbf_pair_test;
 
     late_first = rng.chance(50);
     commit_place = rng.range(0, 100);
+    begin
+      nbf_pair_event e = ev[1][events[1]-1];
+      abort_after = FireLatency + e.largest_delay(tx_nch) + e.wave_length() + 8;
+      abort_last = rng.chance(50) && e.trusted();
+      if (abort_last && FireLatency + t0_offset < abort_after + 100)
+        t0_offset = abort_after + 100 - FireLatency;
+    end
     missing = rng.range(1, events[1] - 2);
     late = pick_other(1, events[1] - 1, missing);
     early = rng.range(0, events[1] - 2);
@@ -199,6 +210,8 @@ class nbf_pair_test;
                   "%0d slots: %0d events internal, ALIGN %0b, commit at %0d %% of the interval before slot %0d, %0d events external, T0_OFFSET %0d",
                   slots.size(), events[0], align, commit_place, first_b, events[1], t0_offset));
     if (late_first) nbf_log::info("event 0 of the external frame arrives after its slot");
+    if (abort_last)
+      nbf_log::info($sformatf("ABORT %0d cycles after the start of the last slot", abort_after));
     if (abort_in_flight)
       nbf_log::info($sformatf("inhibit edge %0d cycles after the start of slot %0d", abort_offset,
                               inhibit_first - 1));
@@ -360,7 +373,24 @@ class nbf_pair_test;
         mon.sync_edge(due - SyncLatency + slots[g+1].sync_delay);
         slots[g+1].start = aligned(due + slots[g+1].sync_delay);
       end
+
+      if (abort_last && g + 2 == slots.size()) abort_frame(slots[g+1].start);
     end
+  endtask
+
+  // The write completes two cycles after it starts when the bus is free
+  task abort_frame(longint start);
+    longint trigger = start + FireLatency + t0_offset;
+    bit [31:0] status;
+    while (mon.cycle < start + abort_after - 2) @(mon.tick);
+    tx_apb.write(TxCtrl, 32'h9);
+    tx_apb.read(TxStatus, status);
+    if (status[0]) nbf_log::error("transmit frame still running after ABORT");
+    if (mon.pulse_at.size() == slots.size())
+      nbf_log::error("last receive trigger sent before the frame ended");
+    if (mon.cycle + 4 > trigger)
+      nbf_log::error($sformatf("ABORT done in cycle %0d, too close to the trigger in cycle %0d",
+                               mon.cycle, trigger));
   endtask
 
   task drain_log();

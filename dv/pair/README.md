@@ -29,6 +29,7 @@ transmit event numbers.
 | commit | both blocks committed one after the other, anywhere from the trigger to 150 cycles before the slot boundary | the next trigger takes table 0 of the new frame |
 | second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
 | syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
+| abort | on some seeds `CTRL.ABORT` is written after the last event has ended and before its trigger, which must still come | the last line is clean |
 | late descriptor | on half the seeds event 0 of the external frame is held in memory until 300 cycles after `FALLBACK_INTERVAL`, so its slot begins not ready at the fallback interval | the skipped line takes table 0 |
 
 Event intervals lie between 2,400 and 2,800 cycles (even with `ALIGN`),
