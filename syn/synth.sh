@@ -13,9 +13,11 @@ block=${NBF_BLOCK:-rx}
 if [[ $block == tx ]]; then
   nickname=nbf_tx_${nch}
   top=nbf_tx_top
+  nbeam_label=
 else
   nickname=nbf_${nch}x${nbeam}
   top=nbf_top
+  nbeam_label=" NBEAM=$nbeam"
 fi
 sta_only=0
 if [[ ${1:-} == --sta-only ]]; then
@@ -111,7 +113,7 @@ fast_libs=$(flow_var FAST_LIB_FILES)
 
 NBF_SYN_RESULTS=$joined \
   NBF_SYN_SUMMARY=$summary \
-  NBF_SYN_CONFIG="NCH=$nch NBEAM=$nbeam" \
+  NBF_SYN_CONFIG="$top NCH=$nch${nbeam_label}" \
   NBF_SYN_SECONDS=$synth_seconds \
   NBF_SYN_SLOW_LIBS=$slow_libs \
   NBF_SYN_FAST_LIBS=$fast_libs \
