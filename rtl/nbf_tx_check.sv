@@ -167,14 +167,15 @@ module nbf_tx_check
     end
   end
 
-  // Largest enabled delay, four elements per beat, merged one cycle later
-  logic [TxDelayW-1:0] beat_delay;
-  logic [TxDelayW-1:0] beat_delay_q;
+  // Largest enabled delay: pair maxima in the beat cycle, then a three-way
+  // merge with the running maximum
+  logic [TxDelayW-1:0] candidate[ElementsPerWord];
+  logic [1:0][TxDelayW-1:0] pair_max;
+  logic [1:0][TxDelayW-1:0] pair_max_q;
   logic [TxDelayW-1:0] delay_max_q;
+  logic [TxDelayW-1:0] delay_max_d;
 
   always_comb begin
-    logic [TxDelayW-1:0] pair_max[2];
-    logic [TxDelayW-1:0] candidate[ElementsPerWord];
     for (int slot = 0; slot < ElementsPerWord; slot++) begin
       candidate[slot] = '0;
       if (is_element && beat_data_i[16*slot+EnableBit] &&
@@ -182,23 +183,37 @@ module nbf_tx_check
         candidate[slot] = beat_data_i[16*slot+:TxDelayW];
       end
     end
-    pair_max[0] = (candidate[0] > candidate[1]) ? candidate[0] : candidate[1];
-    pair_max[1] = (candidate[2] > candidate[3]) ? candidate[2] : candidate[3];
-    beat_delay  = (pair_max[0] > pair_max[1]) ? pair_max[0] : pair_max[1];
+    for (int pair = 0; pair < 2; pair++) begin
+      pair_max[pair] = (candidate[2*pair] > candidate[2*pair+1]) ? candidate[2*pair] :
+                                                                   candidate[2*pair+1];
+    end
+  end
+
+  // All three comparisons run side by side to keep the merge shallow
+  always_comb begin
+    logic keep_running;
+    logic first_wins;
+    keep_running = delay_max_q >= pair_max_q[0] && delay_max_q >= pair_max_q[1];
+    first_wins = pair_max_q[0] >= pair_max_q[1];
+    if (keep_running) begin
+      delay_max_d = delay_max_q;
+    end else if (first_wins) begin
+      delay_max_d = pair_max_q[0];
+    end else begin
+      delay_max_d = pair_max_q[1];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_delay_q <= '0;
-      delay_max_q  <= '0;
+      pair_max_q  <= '0;
+      delay_max_q <= '0;
     end else if (start_i) begin
-      beat_delay_q <= '0;
-      delay_max_q  <= '0;
+      pair_max_q  <= '0;
+      delay_max_q <= '0;
     end else begin
-      beat_delay_q <= beat_delay;
-      if (beat_delay_q > delay_max_q) begin
-        delay_max_q <= beat_delay_q;
-      end
+      pair_max_q  <= pair_max;
+      delay_max_q <= delay_max_d;
     end
   end
 

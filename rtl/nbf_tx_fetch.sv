@@ -417,6 +417,14 @@ module nbf_tx_fetch
               slot_at_fetch)
   `NBF_ASSERT(NoSlotAtFrameStart, frame_start_i |-> !slot_i)
 
+  // A slot begun in the cycle a burst could be issued keeps its descriptor
+  // from being fetched, and otherwise the burst goes out in the next cycle
+  `NBF_ASSERT(NoFetchOfBegunSlot, slot_at_fetch |-> !issue)
+  `NBF_ASSERT(IssuePrompt, active_q && count_q < CountW'(Entries) && !arvalid_q && !outstanding_q &&
+              !slot_i && !frame_start_i && !flush_i |=> m_axi_arvalid_o)
+  `NBF_ASSERT(EntryFreedAtSlot, free_head && !frame_start_i && !flush_i |=>
+              count_q == $past(count_q) - 1'b1 + CountW'($past(issue)))
+
   // A frame start in the cycle of a flush wins, so the new frame is fetched
   `NBF_ASSERT(FrameStartWins, frame_start_i && flush_i |=> active_q)
 
