@@ -56,7 +56,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # Self-checking tests
-test: test-py test-unit test-top faults
+test: test-py test-unit test-top faults test-tx
 
 test-py:
 	python3 dv/tests/check_header.py
@@ -67,6 +67,15 @@ test-unit:
 
 test-top:
 	dv/run_top.sh $(BUILD)/top dv/tests/top_tests.txt
+
+# Transmit beamformer against its reference model, both sizes, at most three runs at once
+.PHONY: test-tx tx-faults
+test-tx:
+	JOBS=$(or $(TX_JOBS),3) dv/run_tx.sh $(BUILD)/tx dv/tests/tx_tests.txt
+
+# Random campaign with corrupted descriptor words, error responses, inhibits and early syncs
+tx-faults:
+	JOBS=$(or $(TX_JOBS),3) dv/run_tx_faults.sh $(BUILD)/tx dv/tests/tx_fault_campaign.txt
 
 # Fifty seeds of the soak test, outside CI
 .PHONY: soak
