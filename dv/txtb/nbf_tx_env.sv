@@ -12,7 +12,7 @@ class nbf_tx_env;
   nbf_tx_scoreboard sb;
   nbf_tx_monitor mon;
 
-  longint limit_cycles = 3_000_000;
+  longint limit_cycles = 1_500_000;
   int hangs;
   bit finished;
   bit need_driven = 1;
@@ -149,6 +149,12 @@ class nbf_tx_env;
     if (model.slots.size() < n)
       nbf_tx_log::error($sformatf("model: %0d slots after %0d cycles, waited for %0d",
                                   model.slots.size(), timeout, n));
+  endtask
+
+  // Cycle in which frame n (counted from reset) started
+  task wait_frame_start(int n, output longint at);
+    while (model.frame_starts.size() <= n) @(mon.stepped);
+    at = model.frame_starts[n];
   endtask
 
   function bit quiet();

@@ -7,7 +7,7 @@ class nbf_tx_log;
 
   static function void error(string msg);
     errors++;
-    if (errors <= limit) $display("ERROR test=%s seed=%0d: %s", test, seed, msg);
+    if (errors <= limit) $display("ERROR test=%s seed=%0d: [%0t] %s", test, seed, $time, msg);
     if (errors == limit + 1)
       $display("ERROR test=%s seed=%0d: further errors not printed", test, seed);
   endfunction

@@ -190,7 +190,7 @@ class nbf_tx_tests_desc extends nbf_tx_tests;
     // A data bit flipped in memory after the CRC was computed
     env.mem.poke(f.addr(3) + 8 * 12, env.mem.peek(f.addr(3) + 8 * 12) ^ 64'h0000_0400_0000_0000);
     want[3] = 8'h02;
-    env.mem.poke(f.addr(5) + 8 * 21, env.mem.peek(f.addr(5) + 8 * 21) ^ 64'h0000_0001_0000_0000);
+    env.mem.poke(f.addr(5) + 8 * 21, env.mem.peek(f.addr(5) + 8 * 21) ^ 64'h0000_0000_0001_0000);
     want[5] = 8'h02;
     env.write_settings(f);
     env.commit(f);

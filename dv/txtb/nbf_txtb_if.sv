@@ -49,7 +49,12 @@ interface nbf_tx_if (
   logic rx_trig;
   logic rx_skip;
 
+  // The checks of the pulser outputs start at the first edge, because an internal
+  // reset flop that starts low never sees the fall of rst_n as an edge in simulation
+  bit checks_on;
+
   initial cycle = 0;
+  always @(posedge clk) checks_on <= 1'b1;
   always @(posedge clk) cycle <= cycle + 1;
 
   // The block leaves reset on the second rising edge after rst_n rises
@@ -103,7 +108,7 @@ interface nbf_tx_if (
   assert property (@(posedge clk) disable iff (!block_rst_n) !$isunknown(irq))
   else nbf_txtb_pkg::nbf_tx_log::error("irq_o unknown");
   a_reset_quiet :
-  assert property (@(posedge clk) !block_rst_n |-> !pready && !arvalid && !rready && !irq &&
+  assert property (@(posedge clk) disable iff (!checks_on) !block_rst_n |-> !pready && !arvalid && !rready && !irq &&
     !rx_trig && !rx_skip && tx_pos == '0 && tx_neg == '0 && tx_clamp == '0)
   else nbf_txtb_pkg::nbf_tx_log::error("output high during reset");
 
@@ -143,7 +148,7 @@ interface nbf_tx_if (
     !$isunknown({tx_pos, tx_neg, tx_clamp, rx_trig, rx_skip}))
   else nbf_txtb_pkg::nbf_tx_log::error("pulser or trigger output unknown");
   a_one_level :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!checks_on)
     (tx_pos & tx_neg) == '0 && (tx_pos & tx_clamp) == '0 && (tx_neg & tx_clamp) == '0)
   else nbf_txtb_pkg::nbf_tx_log::error("element with two pulser controls high");
   a_no_reversal :

@@ -1,0 +1,234 @@
+// Slot timing: external sync, ALIGN, the first slot, descriptor arrival and frame repeats
+class nbf_tx_tests_timing extends nbf_tx_tests_desc;
+  function new(nbf_tx_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_more(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "external_sync": external_sync();
+      "internal_sync_ignored": internal_sync_ignored();
+      "align_grid": align_grid();
+      "first_slot_fallback": first_slot_fallback();
+      "desc_ready_edge": desc_ready_edge();
+      "frame_repeat": frame_repeat();
+      "repeat_forever_stop": repeat_forever_stop();
+      "commit_running": commit_running();
+      "axi_stress": axi_stress();
+      default: super.run_more(name, found);
+    endcase
+  endtask
+
+  // Syncs placed around each due cycle: on time, late, early, at the timeout and missing
+  task external_sync();
+    nbf_tx_frame f = new_frame(6, 4);
+    int plan[$];
+    int timeout = 200;
+    fill_good(f, 100);
+    f.external = 1'b1;
+    f.align = rng.chance(50);
+    if (f.align) foreach (f.descs[k]) f.descs[k].interval[0] = 1'b0;
+    f.sync_timeout = timeout;
+    f.fallback = 400;
+    env.run_frame(f);
+
+    // Edges while the first slot is not yet due are ignored
+    env.pins.sync_pulse(env.now() + 5, 3);
+    env.pins.sync_pulse(env.now() + 12, 1);
+    begin
+      longint fs;
+      env.wait_frame_start(0, fs);
+    end
+    while (!(env.model.entries.exists(0) && env.model.entries[0].arrived)) env.wait_cycles(1);
+    env.pins.sync_pulse(env.model.entries[0].rlast_at + 2 - 3 + 40, 2);
+
+    for (int k = 0; k < 23; k++) begin
+      longint s;
+      longint due;
+      int scenario = k < 8 ? k : rng.range(0, 7);
+      env.wait_slots(k + 1);
+      s = env.model.slots[k].start;
+      due = env.model.due;
+      case (scenario)
+        0: env.pins.sync_pulse(due - 3, 2);
+        1: env.pins.sync_pulse(due - 3 + rng.range(1, timeout - 1), 2);
+        2: begin
+          env.pins.sync_pulse(s + rng.range(5, 100), 2);
+          env.pins.sync_pulse(due - 3 + rng.range(0, 30), 2);
+        end
+        3: ;
+        4: env.pins.sync_pulse(due - 3 + timeout, 2);
+        5: env.pins.sync_pulse(due - 4, 2);
+        6: env.pins.sync_pulse(due - 3 + timeout - 1, 1);
+        default: begin
+          env.pins.sync_pulse(due - 3 + rng.range(0, 5), 1);
+          env.pins.sync_pulse(due + rng.range(2, 10), 1);
+        end
+      endcase
+      plan.push_back(scenario);
+    end
+    finish_frame();
+    env.expect_that(env.model.early_syncs.size() > 0, "early syncs counted");
+    env.expect_that(env.model.count_flag(6) > 0, "SYNC_MISSING slots");
+    env.expect_that(env.model.count_fired() > 10, "most events fire");
+  endtask
+
+  // Syncs in internal mode change nothing and are not counted
+  task internal_sync_ignored();
+    nbf_tx_frame f = new_frame(4, 2);
+    fill_good(f);
+    env.run_frame(f);
+    for (int j = 0; j < 40; j++) env.pins.sync_pulse(env.now() + 20 + 60 * j, rng.range(1, 5));
+    env.wait_slots(8);
+    finish_frame();
+    env.expect_that(env.model.early_syncs.size() == 0, "no early sync in internal mode");
+    env.expect_that(env.model.count_fired() == 8, "every event fires");
+  endtask
+
+  // Slots on the sample grid: even and odd fallback intervals, external syncs on either phase
+  task align_grid();
+    for (int pass = 0; pass < 2; pass++) begin
+      nbf_tx_frame f = new_frame(6, 2);
+      fill_good(f);
+      f.align = 1'b1;
+      f.external = pass == 1;
+      f.fallback = 301;
+      f.sync_timeout = 150;
+      foreach (f.descs[k]) begin
+        f.descs[k].interval[0] = 1'b0;
+        if (k == 2) f.descs[k].crc_xor = 32'h10;
+      end
+      env.run_frame(f);
+      for (int k = 0; k < 12; k++) begin
+        int base = env.model.slots.size();
+        env.wait_slots(base + 1);
+        if (f.external && k < 11) begin
+          longint due = env.model.due;
+          if (k % 3 != 2) env.pins.sync_pulse(due - 3 + rng.range(0, 7), 1);
+        end
+      end
+      env.wait_quiet();
+    end
+    foreach (env.model.slots[j]) begin
+      env.expect_that(env.model.slots[j].start % 2 == (env.pins.phase ? 0 : 1) ||
+                      env.model.slots[j].flags[0] && env.model.slots[j].event_no == 0,
+                      $sformatf("slot %0d on the sample grid", j));
+    end
+    finish_frame();
+  endtask
+
+  // The slave never takes the address: every slot is NOT_READY, the first one at F + FALLBACK_INTERVAL
+  task first_slot_fallback();
+    nbf_tx_frame f = new_frame(3, 0);
+    fill_good(f);
+    f.fallback = 600;
+    env.mem.never_answer = 1'b1;
+    env.need_driven = 1'b0;
+    env.run_frame(f);
+    env.wait_slots(5);
+    env.expect_that(env.model.slots[0].start == env.model.frame_starts[0] + 600,
+                    "first slot at F + FALLBACK_INTERVAL");
+    env.stop();
+    env.wait_cycles(1000);
+    env.read_all();
+    env.mem.never_answer = 1'b0;
+    env.wait_quiet();
+    finish_frame();
+    env.expect_that(env.model.count_flag(0) == 5, "five NOT_READY slots");
+  endtask
+
+  // The last beat of a descriptor two cycles and one cycle before its slot, and the
+  // first slot's descriptor at the fallback limit
+  task desc_ready_edge();
+    nbf_tx_frame f;
+    int rounds = 4;
+    for (int r = 0; r < rounds; r++) begin
+      longint fs;
+      f = new_frame(4, 1);
+      fill_good(f, 50);
+      f.fallback = 400;
+      env.place(f);
+      env.mem.hold[f.addr(0)+8*21] = 64'h7FFF_FFFF_FFFF_FFFF;
+      env.mem.hold[f.addr(2)+8*21] = 64'h7FFF_FFFF_FFFF_FFFF;
+      env.write_settings(f);
+      env.commit(f);
+      env.wait_frame_start(r, fs);
+      env.mem.hold[f.addr(0)+8*21] = fs + 400 - 2 + (r % 2);
+      env.wait_slots(env.model.slots.size() + 2);
+      env.mem.hold[f.addr(2)+8*21] = env.model.due - 2 + (r / 2);
+      env.wait_quiet();
+    end
+    finish_frame();
+    for (int r = 0; r < rounds; r++) begin
+      nbf_tx_rec_t first = env.model.records[4*r];
+      nbf_tx_rec_t third = env.model.records[4*r+2];
+      env.expect_that(first.flags == (r % 2 ? 8'h01 : 8'h00), $sformatf("round %0d first slot", r));
+      env.expect_that(third.flags == (r / 2 ? 8'h01 : 8'h00), $sformatf("round %0d third slot", r));
+    end
+  endtask
+
+  task frame_repeat();
+    nbf_tx_frame f = new_frame(3, 3);
+    bit [31:0] v;
+    fill_good(f);
+    env.run_frame(f);
+    for (int k = 1; k <= 9; k++) begin
+      env.wait_slots(k);
+      env.wait_cycles(6);
+      env.apb.read(TxRegCurrent, v);
+      env.apb.read(TxRegLastEvent, v);
+      env.apb.read(TxRegStatus, v);
+    end
+    finish_frame();
+    env.expect_that(env.model.records.size() == 9 && env.model.records[8].frame == 2,
+                    "three frames of three events");
+  endtask
+
+  // FRAME_REPEAT 0 plays until STOP
+  task repeat_forever_stop();
+    nbf_tx_frame f = new_frame(2, 0);
+    fill_good(f);
+    env.run_frame(f);
+    env.wait_slots(11);
+    env.wait_cycles(30);
+    env.stop();
+    finish_frame();
+    env.expect_that(env.model.records.size() == 11, "STOP ends the frame after the current slot");
+  endtask
+
+  // A commit while a frame runs starts the new frame at the next slot boundary
+  task commit_running();
+    nbf_tx_frame a = new_frame(3, 0);
+    nbf_tx_frame b = new_frame(2, 2);
+    fill_good(a);
+    fill_good(b);
+    env.place(b);
+    env.run_frame(a);
+    env.wait_slots(4);
+    env.write_settings(b);
+    env.commit(b);
+    env.wait_cycles(20);
+    env.apb.write(TxRegFrameEvents, 32'd7);
+    finish_frame();
+    env.expect_that(env.model.frame_starts.size() == 2, "second frame started");
+    env.expect_that(env.model.records.size() == 8, "four slots of each frame");
+  endtask
+
+  // rvalid gaps, arready delays and latency changes while frames run
+  task axi_stress();
+    nbf_tx_frame f = new_frame(8, 3);
+    fill_good(f, 200);
+    foreach (f.descs[k]) f.descs[k].interval = 24'(f.descs[k].interval + rng.range(0, 300));
+    env.mem.gap_percent = 30;
+    env.mem.arready_delay = 3;
+    env.run_frame(f);
+    for (int k = 1; k <= 24; k++) begin
+      env.wait_slots(k);
+      env.mem.latency = rng.range(1, 250);
+      env.mem.gap_percent = rng.range(0, 70);
+      env.mem.arready_delay = rng.range(0, 20);
+    end
+    finish_frame();
+  endtask
+endclass
