@@ -51,6 +51,8 @@ run_one() {
     echo "PASS $name $seed $cfg $((SECONDS - start))s"
   elif grep -q '^TEST FAILED' "$log"; then
     echo "FAIL $name $seed $cfg $((SECONDS - start))s log=$log"
+  elif grep -q 'Assertion failed in nbf_txtb\.dut\.' "$log"; then
+    echo "FAIL $name $seed $cfg $((SECONDS - start))s design assertion, log=$log"
   else
     echo "BROKEN $name $seed $cfg $((SECONDS - start))s rc=$rc log=$log"
   fi

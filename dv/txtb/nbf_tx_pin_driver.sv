@@ -26,6 +26,12 @@ class nbf_tx_pin_driver;
     inhibit_level[at] = value;
   endfunction
 
+  // Drive from members that hold still until the next edge, because the
+  // simulator may read the right-hand side of a clocking drive only at the skew
+  bit sync_q;
+  bit inhibit_q;
+  bit sample_q;
+
   task run();
     vif.sync = 1'b0;
     vif.inhibit = 1'b0;
@@ -33,15 +39,18 @@ class nbf_tx_pin_driver;
     forever begin
       @(vif.pin_cb);
       now = vif.pin_cb.cycle + 1;
-      vif.pin_cb.sample <= 1'(now + phase);
+      sample_q = 1'(now + phase);
       if (sync_level.exists(now)) begin
-        vif.pin_cb.sync <= sync_level[now];
+        sync_q = sync_level[now];
         sync_level.delete(now);
       end
       if (inhibit_level.exists(now)) begin
-        vif.pin_cb.inhibit <= inhibit_level[now];
+        inhibit_q = inhibit_level[now];
         inhibit_level.delete(now);
       end
+      vif.pin_cb.sample <= sample_q;
+      vif.pin_cb.sync <= sync_q;
+      vif.pin_cb.inhibit <= inhibit_q;
     end
   endtask
 endclass

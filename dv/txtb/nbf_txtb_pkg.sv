@@ -25,4 +25,5 @@ package nbf_txtb_pkg;
   `include "nbf_tx_tests.sv"
   `include "nbf_tx_tests_desc.sv"
   `include "nbf_tx_tests_timing.sv"
+  `include "nbf_tx_tests_abort.sv"
 endpackage
