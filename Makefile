@@ -7,6 +7,7 @@ NCH_REDUCED  ?= 16
 NBEAM_REDUCED?= 2
 
 RTL_F        := rtl/nbf.f
+TX_F         := rtl/nbf_tx.f
 TB_F         := dv/tb/tb.f
 
 VERILATOR    ?= verilator
@@ -42,24 +43,32 @@ export MUTANT_CCACHE  ?= $(CCACHE_DIR)
 endif
 export NBF_VFLAGS ?= --output-groups 0
 
-# Lint: Verilator -Wall and slang on the product and the reduced build
+# Lint: Verilator -Wall and slang on the product and the reduced build of
+# both blocks
 lint:
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top \
 	  -GNCH=$(NCH_REDUCED) -GNBEAM=$(NBEAM_REDUCED)
 	slang -q -f $(RTL_F) --top nbf_top
 	slang -q -f $(RTL_F) --top nbf_top -G NCH=$(NCH_REDUCED) -G NBEAM=$(NBEAM_REDUCED)
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(TX_F) --top-module nbf_tx_top
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(TX_F) --top-module nbf_tx_top \
+	  -GNCH=$(NCH_REDUCED)
+	slang -q -f $(TX_F) --top nbf_tx_top
+	slang -q -f $(TX_F) --top nbf_tx_top -G NCH=$(NCH_REDUCED)
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys_tx.log -s syn/elab_tx.ys
 
 # Self-checking tests
 test: test-py test-unit test-top faults test-tx
 
 test-py:
 	python3 dv/tests/check_header.py
+	python3 dv/tests/check_tx_header.py
 	python3 dv/py/test_companion.py
 
 test-unit:
@@ -116,9 +125,14 @@ clean:
 NBF_NCH   ?= 64
 NBF_NBEAM ?= 4
 
-.PHONY: synth
+.PHONY: synth synth-tx
 synth:
 	NBF_NCH=$(NBF_NCH) NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
+	  syn/synth.sh
+
+# The transmit beamformer, whole, at NBF_NCH elements
+synth-tx:
+	NBF_BLOCK=tx NBF_NCH=$(NBF_NCH) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
 # Layout unit by unit, one unit per run, outside CI
