@@ -6,8 +6,6 @@ out=${1:?build folder}
 list=${2:?test list}
 known=${KNOWN:-dv/tests/tx_known_failures.txt}
 jobs=${JOBS:-3}
-build_jobs=${BUILD_JOBS:-2}
-rtl_f=${NBF_TX_RTL_F:-rtl/nbf_tx.f}
 time_limit=${TEST_TIMEOUT:-180}
 
 [[ -f $list ]] || { echo "run_tx: no test list $list"; exit 2; }
@@ -19,18 +17,7 @@ cfgs=()
 grep -q 'cfg=reduced' <<<"$tests" && cfgs+=(reduced)
 grep -v 'cfg=' <<<"$tests" | grep -q . && cfgs+=(full)
 
-declare -A sizes=([full]=64 [reduced]=16)
-for cfg in "${cfgs[@]}"; do
-  mkdir -p "$out/$cfg"
-  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps \
-    -f "$rtl_f" -f dv/txtb/tb.f --top-module nbf_txtb -DNBF_TXTB_NCH="${sizes[$cfg]}" \
-    -Mdir "$out/$cfg" -o Vnbf_txtb >"$out/$cfg/build.log" 2>&1 ||
-    { tail -40 "$out/$cfg/build.log"; echo "run_tx: Verilator failed for $cfg"; exit 1; }
-  make -C "$out/$cfg" -f Vnbf_txtb.mk -j "$build_jobs" OPT_FAST=-O1 OPT_GLOBAL=-O1 \
-    >>"$out/$cfg/build.log" 2>&1 ||
-    { tail -40 "$out/$cfg/build.log"; echo "run_tx: C++ build failed for $cfg"; exit 1; }
-done
+dv/build_txtb.sh "$out" "${cfgs[@]}"
 
 mkdir -p "$out/logs"
 run_one() {

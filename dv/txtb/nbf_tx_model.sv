@@ -365,8 +365,12 @@ class nbf_tx_model;
   endfunction
 
   function void apply_aborts(longint c);
-    while (aborts.size() > 0 && aborts[0].at <= c) begin
-      abort_t a = aborts.pop_front();
+    // An inhibit abort can be queued ahead of a CTRL abort that applies sooner
+    for (int j = 0; j < aborts.size(); j++) begin
+      abort_t a = aborts[j];
+      if (a.at > c) continue;
+      aborts.delete(j);
+      j--;
       array.abort(c, int'(frame.abort_clamp));
       aborts_applied.push_back(c);
       if (a.inhibit && inflight && c <= inflight_end && slot_open && open_rec.fired) begin

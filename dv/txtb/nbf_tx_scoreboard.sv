@@ -19,8 +19,17 @@ class nbf_tx_scoreboard;
   int reads_open;
   int read_mismatches;
   int access_errors;
-  int mismatch_seq[longint];
-  bit quiet;
+  int mismatch_slot[longint];
+
+  // While set, reads of registers that follow the sequencer and irq_o are not
+  // compared, for tests that put an access in the same cycle as an event and check
+  // the outcome themselves
+  bit hold;
+
+  // A planted wrong expectation: element 0 is expected off in the first cycle from
+  // plant_from in which the model drives it, so that a campaign can show it compares
+  longint plant_from = -1;
+  bit planted;
 
   function new(int nch, nbf_tx_model model);
     this.nch = nch;
@@ -38,8 +47,7 @@ class nbf_tx_scoreboard;
 
   function void level_error(longint c, int e, bit [1:0] expected, logic [2:0] seen);
     level_mismatches++;
-    if (model.slot_open) mismatch_seq[model.open_rec.seq] = 1;
-    else if (model.slots.size() > 0) mismatch_seq[model.slots[$].seq] = 1;
+    if (model.slots.size() > 0) mismatch_slot[model.slots[$].start] = 1;
     nbf_tx_log::error($sformatf("cycle %0d element %0d: expected %s, seen pos %b neg %b clamp %b", c,
                                 e, level_name(expected), seen[0], seen[1], seen[2]));
   endfunction
@@ -55,7 +63,12 @@ class nbf_tx_scoreboard;
     for (int e = 0; e < nch; e++) begin
       logic [2:0] seen = {s.clamp[e], s.neg[e], s.pos[e]};
       bit [1:0] expected = model.level[e];
-      bit [2:0] want = expected == 0 ? 3'b000 : 3'b001 << (expected - 1);
+      bit [2:0] want;
+      if (e == 0 && plant_from >= 0 && !planted && c >= plant_from && expected != 0) begin
+        planted = 1'b1;
+        expected = 0;
+      end
+      want = expected == 0 ? 3'b000 : 3'b001 << (expected - 1);
       level_checks++;
       if (expected != 0) driven_cycles++;
       if (seen !== want) begin
@@ -78,6 +91,7 @@ class nbf_tx_scoreboard;
 
   function void check_irq(longint c, logic irq);
     nbf_tx_view_t views[$];
+    if (hold) return;
     model.regs.views_between(c - reg_lag, c + 1, views);
     foreach (views[j]) if (irq === views[j].irq) return;
     irq_mismatches++;
@@ -104,6 +118,10 @@ class nbf_tx_scoreboard;
         nbf_tx_log::error($sformatf("cycle %0d: read 0x%03h gives 0x%08h, expected 0x%08h", c,
                                     s.paddr, s.prdata, value));
       end
+      return;
+    end
+    if (hold) begin
+      reads_open++;
       return;
     end
     model.regs.views_between(c - 1 - reg_lag, c, views);

@@ -150,8 +150,12 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
         nbf_tx_frame g;
         longint due;
         longint w;
+        int first_record;
+        int frames_before;
         fill_good(f, 80);
         env.run_frame(f);
+        first_record = env.model.records.size();
+        frames_before = env.model.frame_starts.size();
         env.wait_slots(env.model.slots.size() + 2);
         due = env.model.due;
         w = due + d - 1;
@@ -172,10 +176,32 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
         env.wait_quiet();
         env.read_all();
         env.drain_log();
+        meeting_outcome(actions[a], d, due, first_record, frames_before);
       end
     end
     finish_frame();
   endtask
+
+  // The meeting table: which slots of the first frame began, and where a commit took over
+  function void meeting_outcome(int action, int d, longint due, int first_record,
+                                int frames_before);
+    int slots_run = 0;
+    string what = $sformatf("%s acting %0d cycles from the slot start", action == 1 ? "COMMIT" :
+                            action == 2 ? "STOP" : "ABORT", d);
+    for (int j = first_record; j < env.model.records.size(); j++) begin
+      if (env.model.records[j].start < env.model.frame_starts[frames_before]) slots_run++;
+    end
+    if (action == 1) begin
+      longint next = env.model.frame_starts[frames_before+1];
+      env.expect_that(d < 0 ? next == due : next > due, {what, ": new frame at the right boundary"});
+    end else begin
+      env.expect_that(slots_run == (d >= 0 && !(action == 3 && d == 0) ? 3 : 2),
+                      {what, ": slots of the frame"});
+      if (action == 3 && d > 0)
+        env.expect_that(env.model.records[env.model.records.size()-1].flags[7],
+                        {what, ": fired slot aborted"});
+    end
+  endfunction
 
   // STOP, ABORT and COMMIT while a burst is half delivered
   task ctrl_mid_burst();

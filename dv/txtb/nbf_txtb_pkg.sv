@@ -26,4 +26,6 @@ package nbf_txtb_pkg;
   `include "nbf_tx_tests_desc.sv"
   `include "nbf_tx_tests_timing.sv"
   `include "nbf_tx_tests_abort.sv"
+  `include "nbf_tx_tests_regs.sv"
+  `include "nbf_tx_tests_faults.sv"
 endpackage
