@@ -153,9 +153,9 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
         int first_record;
         int frames_before;
         fill_good(f, 80);
-        env.run_frame(f);
-        first_record = env.model.records.size();
         frames_before = env.model.frame_starts.size();
+        first_record = env.model.records.size();
+        env.run_frame(f);
         env.wait_slots(env.model.slots.size() + 2);
         due = env.model.due;
         w = due + d - 1;
@@ -189,7 +189,9 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
     string what = $sformatf("%s acting %0d cycles from the slot start", action == 1 ? "COMMIT" :
                             action == 2 ? "STOP" : "ABORT", d);
     for (int j = first_record; j < env.model.records.size(); j++) begin
-      if (env.model.records[j].start < env.model.frame_starts[frames_before]) slots_run++;
+      if (env.model.frame_starts.size() == frames_before + 1 ||
+          env.model.records[j].start < env.model.frame_starts[frames_before+1])
+        slots_run++;
     end
     if (action == 1) begin
       longint next = env.model.frame_starts[frames_before+1];

@@ -10,6 +10,7 @@ class nbf_tx_tests_faults extends nbf_tx_tests_regs;
   int corrupted_words;
   int error_beats;
   nbf_tx_frame played[$];
+  bit clean_only;
 
   function new(nbf_tx_env env);
     super.new(env);
@@ -19,6 +20,11 @@ class nbf_tx_tests_faults extends nbf_tx_tests_regs;
     found = 1'b1;
     case (name)
       "fault_campaign": fault_campaign();
+      "random_frames": begin
+        clean_only = 1'b1;
+        fault_campaign();
+        env.expect_that(damaged == 0 && clean > 0, "clean random frames");
+      end
       default: super.run_more(name, found);
     endcase
   endtask
@@ -77,7 +83,7 @@ class nbf_tx_tests_faults extends nbf_tx_tests_regs;
       env.mem.gap_percent = rng.chance(50) ? rng.range(0, 60) : 0;
       env.mem.arready_delay = rng.range(0, 8);
       env.place(f);
-      damage(f);
+      if (!clean_only) damage(f);
       played.push_back(f);
       env.write_settings(f);
       env.commit(f);

@@ -16,6 +16,8 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
       "repeat_forever_stop": repeat_forever_stop();
       "commit_running": commit_running();
       "axi_stress": axi_stress();
+      "first_slot_after_trigger": first_slot_after_trigger();
+      "stop_waiting": stop_waiting();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -230,5 +232,42 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
       env.mem.arready_delay = rng.range(0, 20);
     end
     finish_frame();
+  endtask
+
+  // ABORT right after a slot whose trigger lies far ahead, then a new frame at once:
+  // its first slot waits for that trigger
+  task first_slot_after_trigger();
+    nbf_tx_frame f = new_frame(2, 0);
+    nbf_tx_frame g = new_frame(2, 1);
+    longint trig_at;
+    f.t0_offset = 1500;
+    fill_good(f, 60);
+    foreach (f.descs[k]) f.descs[k].rx_trig = 1'b1;
+    fill_good(g, 60);
+    env.place(g);
+    env.run_frame(f);
+    env.wait_slots(2);
+    trig_at = env.model.slot_start + 4 + 1500;
+    env.wait_cycles(20);
+    env.abort_frame();
+    env.write_settings(g);
+    env.commit(g);
+    env.wait_slots(env.model.slots.size() + 2);
+    finish_frame();
+    env.expect_that(env.model.slots[2].start > trig_at, "first slot after the old trigger");
+  endtask
+
+  // STOP while the frame waits for its first slot
+  task stop_waiting();
+    nbf_tx_frame f = new_frame(2, 1);
+    fill_good(f);
+    f.fallback = 500;
+    env.need_driven = 1'b0;
+    env.mem.latency = 200;
+    env.run_frame(f);
+    env.wait_cycles(60);
+    env.stop();
+    finish_frame();
+    env.need_records = 1'b0;
   endtask
 endclass

@@ -75,8 +75,74 @@ folder as `Vnbf_txtb +TEST=normal_frame +SEED=1 +verilator+rand+reset+2`.
 | --- | --- |
 | `+VERBOSE` | logs every decision of the model and every burst of the slave |
 | `+ERROR_LIMIT=n` | prints up to n errors (30 by default) |
+| `+SLOTS=n` | slots to play in `random_frames` and `fault_campaign` |
+| `+PLANT` | in `fault_campaign`, expects element 0 off in one cycle where it drives, so the run must fail with exactly one mismatch |
+
+The testbench's own interface drives change on stable class members only,
+because Verilator may evaluate the right-hand side of a clocking-block drive
+at the output skew rather than at the statement.
 
 Every test ends with a summary of what it compared (cycles, element checks,
 driven element cycles, records, register reads) and fails when it compared
 no driven element, no record or no register read, unless it is a test in
 which nothing may drive.
+
+## Tests
+
+Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
+`cfg=reduced` selects the 16-element build.
+
+| Test | What it checks |
+| --- | --- |
+| `normal_frame` | four random events played twice |
+| `min_interval` | 64 slots of 256 cycles at a read latency of 64 cycles, with the count of `NOT_READY` reported and required to be 0 |
+| `longest_delay` | delay 8191 on the first and the last element |
+| `longest_wave` | 32 steps of 63, with and without invert |
+| `invert` | alternate events inverted |
+| `format_rules` | each format rule alone, each with its passing neighbour (span and drive time one under, dead time exactly met, steps past the count, an element past `NCH`), and `T0_OFFSET` against the interval |
+| `align_odd` | an odd interval fails with `ALIGN` and passes without it |
+| `crc_errors` | wrong CRC words, a data bit flipped in memory, CRC ahead of a format error |
+| `axi_errors` | SLVERR and DECERR on each of the 22 beats, EXOKAY as no error |
+| `rlast_framing` | `rlast` on beats 1, 11, 21, 23, 26 and 31, and an error response on a late beat |
+| `external_sync` | syncs on time, late, early, at the timeout, one cycle before it and missing, and syncs while the first slot is not due |
+| `internal_sync_ignored` | syncs in internal mode change nothing and are not counted |
+| `align_grid` | `ALIGN` with an odd fallback interval in internal and external mode |
+| `first_slot_fallback` | the slave never takes the address, so every slot is `NOT_READY` from `F + FALLBACK_INTERVAL` |
+| `desc_ready_edge` | the last beat two cycles and one cycle before a slot, and at the first slot's fallback limit |
+| `frame_repeat` | three frames of three events, with `CURRENT` and `LAST_EVENT` read in every slot |
+| `repeat_forever_stop` | `FRAME_REPEAT` 0 ended by `STOP` |
+| `commit_running` | a commit while a frame runs starts the new frame at the next boundary |
+| `axi_stress` | rvalid gaps, arready delays and latency changes between 1 and 250 cycles |
+| `first_slot_after_trigger` | a new frame right after `ABORT` waits for the old frame's receive trigger |
+| `stop_waiting` | `STOP` before the first slot |
+| `inhibit_idle` | inhibit with no frame, between events, and across slot starts |
+| `inhibit_mid_event` | inhibit rising from three cycles before a slot to the last cycle of its event, with every pulser cycle after the abort counted |
+| `abort_clamp_busy` | interval 256, `ABORT_CLAMP` 63 and an inhibit late in the event make the next slot `BUSY` |
+| `ctrl_at_slot` | `COMMIT`, `STOP` and `ABORT` acting from two cycles before to two cycles after a slot start, checked against the meeting table |
+| `ctrl_mid_burst` | the same writes while a burst is held half delivered |
+| `reset_midburst` | `rst_ni` with a burst half delivered, a read held over the release that must complete in the first cycle after it, and a clean frame after |
+| `random_state` | register values out of reset twice, the second time in mid-frame |
+| `regs_access` | reset values, unmapped offsets, read-only writes, every byte lane and address bits 1:0 |
+| `regs_effective` | `FRAME_EVENTS`, `DEAD_TIME`, `FALLBACK_INTERVAL`, `SYNC_TIMEOUT` and `ABORT_CLAMP` at their special values |
+| `regs_irq` | each interrupt source under each enable, and write-one-to-clear |
+| `regs_log_overflow` | 19 flagged records into a log of 16, read out in order |
+| `regs_same_cycle` | counter clear, interrupt clear, log clear and a pop of a full log from two cycles before to five cycles after a record |
+| `random_frames` | random frames as in the fault campaign but without damage |
+
+`regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access up to the
+record's own slot end must leave the record's effect, one more than 3 cycles
+after it must win, and in between either is allowed.
+
+## Fault campaign
+
+`make tx-faults` runs `dv/run_tx_faults.sh` over
+`dv/tests/tx_fault_campaign.txt`. Each run plays random frames (settings,
+external or internal mode, `ALIGN`, latency and stalls) with one descriptor
+word in 1,000 corrupted in memory, an error response on about one descriptor in
+50, inhibit pulses in 4 % of the slots, early syncs and the odd `STOP` or
+`ABORT`. The campaign keeps its own list of the addresses it damaged, so the
+damaged events are known without the model. It fails on any hang, any
+mismatch, any pulser cycle driven where the model expects off, any damaged
+event that fired or carries no flag, or a clean event that is not bit-exact.
+The `+PLANT` run must fail with exactly one mismatch.
+
