@@ -19,6 +19,8 @@ nbf_unit_interp      := nbf_interp NCH=2 NBEAM=2
 nbf_unit_sum         := nbf_sum NCH=2 NBEAM=2
 nbf_unit_table_fetch := nbf_table_fetch NCH=16 NBEAM=2
 nbf_unit_sample_mem  := nbf_sample_mem NCH=2 NBEAM=2
+# The transmit beamformer is laid out whole at 16 elements
+nbf_unit_tx          := nbf_tx_top NCH=16
 
 nbf_file_list := rtl/nbf.f
 
@@ -37,6 +39,9 @@ ifeq ($(nbf_unit),)
 $(error Unknown layout unit '$(NBF_UNIT)')
 endif
 export DESIGN_NAME      = $(firstword $(nbf_unit))
+ifeq ($(NBF_UNIT),tx)
+nbf_file_list := rtl/nbf_tx.f
+endif
 export DESIGN_NICKNAME  = $(NBF_UNIT)
 export SYNTH_SLANG_ARGS = $(addprefix -G ,$(wordlist 2,3,$(nbf_unit)))
 endif
