@@ -333,8 +333,8 @@ the frame starts and ``R0`` the cycle of the ``rlast`` beat of event 0's
 descriptor. When the descriptor is ready by ``F + FALLBACK_INTERVAL``, that is
 ``R0 + 2 <= F + FALLBACK_INTERVAL``, slot 0 is due at ``R0 + 2``. Otherwise
 slot 0 begins at ``F + FALLBACK_INTERVAL`` as a not-ready slot, in both modes
-and without waiting for the sample grid or a sync. Slot 0 also waits until any
-receive trigger of the previous frame has been sent.
+and without waiting for the sample grid or a sync. Slot 0 also begins no
+earlier than the cycle after the last receive trigger of the previous frame.
 
 In internal mode a slot begins in its due cycle. In external mode a slot
 begins at a sync. A rising edge of ``sync_i`` in cycle ``t`` lets a slot begin
@@ -413,12 +413,15 @@ applied in a cycle ``A <= E(k)`` gives that slot the ``ABORTED`` flag, and an
 inhibit also gives it ``INHIBITED``.
 
 ``CTRL.STOP`` ends the frame after the current slot. The frame ends at the
-slot boundary, where the next slot would be due. ``CTRL.ABORT`` and clearing
+slot boundary, where the next slot would be due. A stop that acts while the
+frame waits for its first slot, or after the due cycle while an external slot
+waits for its sync, ends the frame in the cycle it acts. ``CTRL.ABORT`` and clearing
 ``ENABLE`` end the frame in cycle ``w + 1``. A stop or an abort also cancels a
 pending commit, whose settings stay in the committed set. From the stop or the abort on, no
 further descriptor is fetched, a running fetch is drained and the buffered
 descriptors are discarded without a record. An inhibit does not end the frame,
-and its slots go on, skipped.
+and its slots go on, skipped. An abort applied after the frame has ended adds
+no flag to the frame's last record.
 
 Meetings in one cycle
 ---------------------
@@ -460,8 +463,9 @@ Records
 Every slot that begins yields exactly one record, in slot order: the frame
 number, the event index, whether the event fired, whether a receive trigger
 was sent, and the flags. The record is complete when the slot ends, which is
-the cycle in which the next slot begins or the frame ends, and the register
-file shows it from at most 3 cycles later.
+the cycle in which the next slot begins or the frame ends. The register file
+shows a record, an early sync, a frame end and a change of ``STATUS`` at most
+3 cycles after it.
 
 .. list-table:: Event flags
    :header-rows: 1
