@@ -1,17 +1,35 @@
 #!/usr/bin/env bash
-# Draw mutant lines: dv/mutants/draw.sh [seed [lines per class]]
+# Draw mutant lines: [MUTANT_BLOCK=rx|tx] dv/mutants/draw.sh [seed [lines per class]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
+block=${MUTANT_BLOCK:-rx}
 mutate=dv/mutants/mutate.py
-top_list=dv/tests/top_tests.txt
-seed=${1:-nagoya}
 per_class=${2:-15}
 
 # Units are the module files. The package, the top level, the SRAM wrappers and
 # the reset synchronizer carry no logic of their own to mutate.
-mapfile -t files < <(ls rtl/*.sv | grep -vE '/nbf_(pkg|top|sram_1p|sram_2p|rst_sync)\.sv$')
+case $block in
+  rx)
+    table=dv/mutants/mutants.tsv
+    top_list=dv/tests/top_tests.txt
+    prefix=m
+    seed=${1:-nagoya}
+    mapfile -t files < <(ls rtl/*.sv | grep -vE '/nbf_(tx_.*|sync)\.sv$' |
+      grep -vE '/nbf_(pkg|top|sram_1p|sram_2p|rst_sync)\.sv$')
+    ;;
+  tx)
+    table=dv/mutants/tx_mutants.tsv
+    top_list=dv/tests/tx_tests.txt
+    prefix=t
+    seed=${1:-atsuta}
+    mapfile -t files < <(ls rtl/nbf_tx_*.sv | grep -vE '/nbf_tx_(pkg|top)\.sv$')
+    ;;
+  *)
+    echo "unknown block $block, expected rx or tx" >&2
+    exit 2
+    ;;
+esac
 
 # The table is written once. A later draw needs a seed of its own and only
 # appends rows with new ids, skipping lines that already have a row.
@@ -24,7 +42,7 @@ if [[ -f $table ]]; then
     echo "$table exists. Give a seed not used before to add rows." >&2
     exit 1
   fi
-  last=$(grep -v '^#' "$table" | tail -n +2 | cut -f1 | tr -d m | sort -n | tail -1)
+  last=$(grep -v '^#' "$table" | tail -n +2 | cut -f1 | tr -d "$prefix" | sort -n | tail -1)
   first_id=$((10#${last:-0} + 1))
   taken=$(grep -v '^#' "$table" | tail -n +2 | cut -f3,4)
 fi
@@ -44,7 +62,7 @@ for class in control datapath; do
 done
 
 rows=$(python3 "$mutate" pick --seed "$seed" --first-id "$first_id" --top-list "$top_list" \
-  <<<"${drawn%$'\n'}")
+  --block "$block" <<<"${drawn%$'\n'}")
 count=$(grep -c . <<<"$rows")
 last_id=$((first_id + count - 1))
 
@@ -54,7 +72,8 @@ last_id=$((first_id + count - 1))
     echo "# build/mutants, never to rtl/. Rows are never edited. A row leaves only when it does"
     echo "# not build or its line is gone, and later draws only add rows."
   fi
-  printf '# draw seed=%s lines=%d ids=m%02d-m%02d\n' "$seed" "$count" "$first_id" "$last_id"
+  printf '# draw seed=%s lines=%d ids=%s%02d-%s%02d\n' "$seed" "$count" "$prefix" "$first_id" \
+    "$prefix" "$last_id"
   if [[ $new_table -eq 1 ]]; then
     printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
   fi

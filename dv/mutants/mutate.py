@@ -34,6 +34,19 @@ DATAPATH = {
     "bound1_row_data_q codes_low_q bound_row_q seg_codes_o seg_bnd_o",
     "nbf_tf_parser": "s1_data_q s2_data_q param field code_masked code_low_q code_relative_o lp_o "
     "bnd_fields_o crc_q",
+    # Transmit: element delays, waveform steps and levels, CRC, descriptor fields, counters
+    "nbf_tx_array": "last_step_q",
+    "nbf_tx_channel": "delay_d delay_q step_d step_q hold_d hold_q step_done level_d level_q request "
+    "out_d pos_q neg_q clamp_q clamp_left_d clamp_left_q tx_pos_o tx_neg_o tx_clamp_o",
+    "nbf_tx_check": "crc_q crc_bad_q dead_time candidate pair_max beat_delay beat_delay_q delay_max_q "
+    "gap next.length next.drive next.separation walk_count_q margin_q span_base_q span_o",
+    "nbf_tx_fetch": "last_event next.frame next.event_no fetch_addr_q araddr_q m_axi_araddr_o "
+    "m_axi_arlen_o beat_q count_left count_d count_q info_d info_w wave_w elements_w",
+    "nbf_tx_regs": "raw effective.events effective.dead_time effective.sync_timeout floor shadow_q.base shadow_q.stride "
+    "cnt_index cnt_step_max count_q log_count_kept log_write_ptr log_head_q log_tail_q log_count_q "
+    "log_lost_q",
+    "nbf_tx_seq": "cur_frame_d cur_event_d timer_d rx_timer_d flight_d slot_interval last_event_q "
+    "last_frame_q rx_load_q",
 }
 DATAPATH = {unit: set(names.split()) for unit, names in DATAPATH.items()}
 
@@ -74,6 +87,42 @@ TOP_RULES = [
     ("nbf_tf_buffers", r"bnd|bound", "boundary_runs"),
     ("nbf_tf_buffers", "", "half_full"),
 ]
+
+# The same for the transmit block, whose test list names its own tests. The
+# first match wins and normal_frame takes the rest.
+TX_TOP_RULES = [
+    ("nbf_tx_array", r"step", "longest_wave"),
+    ("nbf_tx_array", "", "normal_frame"),
+    ("nbf_tx_channel", r"delay", "longest_delay"),
+    ("nbf_tx_channel", r"hold|step", "longest_wave"),
+    ("nbf_tx_channel", r"level|pos|neg|request", "invert"),
+    ("nbf_tx_channel", "", "normal_frame"),
+    ("nbf_tx_check", r"crc", "crc_errors"),
+    ("nbf_tx_check", r"axi_error|beat_error", "axi_errors"),
+    ("nbf_tx_check", r"framing|beat_last|last_q", "rlast_framing"),
+    ("nbf_tx_check", r"align", "align_odd"),
+    ("nbf_tx_check", "", "format_rules"),
+    ("nbf_tx_fetch", r"addr|stride|frame|event|repeats", "frame_repeat"),
+    ("nbf_tx_fetch", r"head|complete|free|slot", "desc_ready_edge"),
+    ("nbf_tx_fetch", "", "axi_stress"),
+    ("nbf_tx_seq", r"sync|early|external|timeout|window|defer|want", "external_sync"),
+    ("nbf_tx_seq", r"align|sample", "align_grid"),
+    ("nbf_tx_seq", r"stop|final", "repeat_forever_stop"),
+    ("nbf_tx_seq", r"commit|pending|switch|restart", "commit_running"),
+    ("nbf_tx_seq", r"repeats|last_frame|last_event|limited|cur_frame|cur_event", "frame_repeat"),
+    ("nbf_tx_seq", r"missing|not_ready|late|head", "first_slot_fallback"),
+    ("nbf_tx_seq", "", "normal_frame"),
+    ("nbf_tx_regs", r"sync_timeout", "external_sync"),
+    ("nbf_tx_regs", r"dead_time|max_on", "format_rules"),
+    ("nbf_tx_regs", r"commit|stop|enable", "commit_running"),
+    ("nbf_tx_regs", "", "normal_frame"),
+]
+
+# Per block: rules, the test for lines no rule names, and the id and test prefixes
+BLOCKS = {
+    "rx": (TOP_RULES, "random_mix", "m", "top"),
+    "tx": (TX_TOP_RULES, "normal_frame", "t", "tx"),
+}
 
 KEYWORDS = {
     "begin", "end", "else", "if", "case", "unique", "priority", "default", "assign", "return",
@@ -790,23 +839,36 @@ def digest(*parts):
     return int(hashlib.sha256(":".join(str(p) for p in parts).encode()).hexdigest(), 16)
 
 
-def test_for(unit, text):
+def test_for(unit, text, block="rx"):
     if unit in UNIT_TESTS:
         return UNIT_TESTS[unit]
-    for rule_unit, pattern, test in TOP_RULES:
+    rules, fallback, _, _ = BLOCKS[block]
+    for rule_unit, pattern, test in rules:
         if unit == rule_unit and re.search(pattern, text):
             return test
-    return "random_mix"
+    return fallback
 
 
-def top_seed(test, top_list):
-    """First full-size entry of a test in the top-level list as top:name:seed."""
+def top_seed(test, top_list, block="rx"):
+    """Entry of a test in the top-level list as top:name:seed.
+
+    The receive block takes the first full-size entry. The transmit block takes
+    the first reduced one where the list has it, because it builds in a quarter
+    of the time, and the first entry otherwise.
+    """
+    entries = []
     for text in Path(top_list).read_text().splitlines():
         fields = text.split()
-        if not fields or fields[0].startswith("#"):
+        if not fields or fields[0].startswith("#") or fields[0] != test:
             continue
-        if fields[0] == test and not any(f.startswith("cfg=") for f in fields[2:]):
-            return f"top:{test}:{fields[1]}"
+        entries.append((any(f == "cfg=reduced" for f in fields[2:]),
+                        any(f.startswith("cfg=") for f in fields[2:]), fields[1]))
+    if block == "rx":
+        entries = [(False, False, seed) for _, sized, seed in entries if not sized]
+    else:
+        entries.sort(key=lambda entry: not entry[0])
+    if entries:
+        return f"{BLOCKS[block][3]}:{test}:{entries[0][2]}"
     sys.exit(f"{test} is not in {top_list}")
 
 
@@ -844,6 +906,7 @@ def cmd_spread(args):
 def cmd_pick(args):
     """Table rows for drawn lines: id, unit, file, line, class, old, new, test."""
     names = read_operators()
+    prefix = BLOCKS[args.block][2]
     next_id = args.first_id
     for text in sys.stdin:
         if not text.strip():
@@ -856,13 +919,13 @@ def cmd_pick(args):
         name = next(n for n in order if n in found)
         sites = found[name]
         new = sites[digest(args.seed, path, number, name, "site") % len(sites)]
-        test = test_for(unit, old)
+        test = test_for(unit, old, args.block)
         if unit not in UNIT_TESTS:
-            test = top_seed(test, args.top_list)
+            test = top_seed(test, args.top_list, args.block)
         if "\t" in old or "\t" in new:
             sys.exit(f"{path}:{number} holds a tab")
-        print(f"m{next_id:02d}\t{unit}\t{path}\t{number}\t{cls}\t{old}\t{new}\t{test}")
-        print(f"m{next_id:02d} {name}", file=sys.stderr)
+        print(f"{prefix}{next_id:02d}\t{unit}\t{path}\t{number}\t{cls}\t{old}\t{new}\t{test}")
+        print(f"{prefix}{next_id:02d} {name}", file=sys.stderr)
         next_id += 1
 
 
@@ -896,6 +959,7 @@ def main():
     pick.add_argument("--seed", required=True)
     pick.add_argument("--first-id", type=int, required=True)
     pick.add_argument("--top-list", required=True)
+    pick.add_argument("--block", choices=sorted(BLOCKS), default="rx")
     pick.set_defaults(func=cmd_pick)
     apply = sub.add_parser("apply", help="apply one row to a copied file")
     apply.add_argument("file")
