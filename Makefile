@@ -116,7 +116,8 @@ coverage:
 # Planted test bugs, every row of dv/mutants/mutants.tsv
 .PHONY: mutants
 mutants:
-	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh; rx=$$?; \
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=tx dv/mutants/run.sh && exit $$rx
 
 clean:
 	rm -rf $(BUILD)

@@ -1,13 +1,29 @@
 #!/usr/bin/env bash
-# Run mutants against their tests: dv/mutants/run.sh [id ...]
+# Run mutants against their tests: [MUTANT_BLOCK=rx|tx] dv/mutants/run.sh [id ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
-retest=dv/mutants/retest.txt
-waived=dv/mutants/waived.txt
-equivalent=dv/mutants/equivalent.txt
-out=${MUTANT_BUILD:-build/mutants}
+# The transmit block keeps its own table and lists and runs under a folder of its own
+case ${MUTANT_BLOCK:-rx} in
+  rx)
+    table=dv/mutants/mutants.tsv
+    retest=dv/mutants/retest.txt
+    waived=dv/mutants/waived.txt
+    equivalent=dv/mutants/equivalent.txt
+    out=${MUTANT_BUILD:-build/mutants}
+    ;;
+  tx)
+    table=dv/mutants/tx_mutants.tsv
+    retest=dv/mutants/tx_retest.txt
+    waived=dv/mutants/tx_waived.txt
+    equivalent=dv/mutants/tx_equivalent.txt
+    out=${MUTANT_BUILD:-build/mutants}/tx
+    ;;
+  *)
+    echo "unknown block $MUTANT_BLOCK, expected rx or tx" >&2
+    exit 2
+    ;;
+esac
 jobs=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 build_limit=${MUTANT_BUILD_LIMIT:-1800}
@@ -30,7 +46,7 @@ while read -r id test; do
 done <"$retest"
 
 # Waivers: id and a reason, at most two
-declare -A reason_of
+declare -A reason_of=()
 while read -r id reason; do
   [[ -z $id || $id == \#* ]] && continue
   [[ -n ${unit_of[$id]:-} && -n $reason ]] || { echo "bad waiver row for $id" >&2; exit 2; }
@@ -42,7 +58,7 @@ if [[ ${#reason_of[@]} -gt 2 ]]; then
 fi
 
 # Rows proved equivalent: id, then the eqy file that proves it
-declare -A proof_of
+declare -A proof_of=()
 while read -r id proof _; do
   [[ -z $id || $id == \#* ]] && continue
   [[ -n ${unit_of[$id]:-} && -f $proof ]] || { echo "bad equivalence row for $id" >&2; exit 2; }
@@ -93,12 +109,14 @@ prepare() {
   cp -r "$out/snapshot/rtl" "$out/snapshot/dv" "$dir/"
 }
 
-# Fields of a top-level test: name, seed, configuration and plusargs
+# Fields of a top-level test: name, seed, configuration and plusargs. Receive
+# tests are named top:name:seed and transmit tests tx:name:seed.
 test_fields() {
-  local test=$1 name seed fields
-  IFS=: read -r _ name seed <<<"$test"
+  local test=$1 kind name seed fields list=top_tests.txt
+  IFS=: read -r kind name seed <<<"$test"
+  [[ $kind == tx ]] && list=tx_tests.txt
   fields=$(awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { $1 = $2 = ""; print; exit }' \
-    "$out/snapshot/dv/tests/top_tests.txt")
+    "$out/snapshot/dv/tests/$list")
   echo "$name $seed $fields"
 }
 
@@ -153,6 +171,39 @@ run_top() {
   fi
 }
 
+# The transmit runner builds its testbench and runs a list in one call, so a
+# copy gets a list of its one test. Prints passed, failed, crashed, no-build or
+# time-out and leaves the runner's output in the log named.
+run_tx() {
+  local dir=$1 test=$2 limit=$3 log=$4 jobs=$5 rc=0 name seed rest
+  read -r name seed rest <<<"$(test_fields "$test")"
+  if [[ -z $seed ]]; then
+    echo "no line for $test in the test list" >"$log"
+    echo no-build
+    return
+  fi
+  echo "$name $seed $rest" >"$dir/tx_list.txt"
+  (cd "$dir" && KNOWN=/dev/null JOBS=1 BUILD_JOBS=$jobs TEST_TIMEOUT=$limit \
+    timeout $((build_limit + limit)) dv/run_tx.sh build/tx "$dir/tx_list.txt") >"$log" 2>&1 || rc=$?
+  tx_verdict "$dir/build/tx" "$log" "$rc"
+}
+
+tx_verdict() {
+  local build=$1 log=$2 rc=$3 result
+  result=$(cat "$build/results.txt" 2>/dev/null | head -n 1)
+  if grep -q '^run_tx: .* failed' "$log" || [[ -z $result && $rc -ne 124 ]]; then
+    echo no-build
+  elif [[ -z $result || $result == *rc=124* ]]; then
+    echo time-out
+  elif [[ $result == PASS* ]]; then
+    echo passed
+  elif [[ $result == FAIL* ]] || grep -qE '^ERROR test=|Assertion failed' "$build"/logs/*.log 2>/dev/null; then
+    echo failed
+  else
+    echo crashed
+  fi
+}
+
 # Unit testbenches build and run in one script
 run_unit() {
   local dir=$1 test=$2 limit=$3 log=$4 rc=0
@@ -174,7 +225,7 @@ run_unit() {
 # Drop generated C++ and objects to save space, logs stay
 prune() {
   find "$1" \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' -o -name '*.d' \
-    -o -name 'V*_tb' -o -name 'Vtb*' \) -type f -delete 2>/dev/null || true
+    -o -name 'V*_tb' -o -name 'V*_txtb' -o -name 'Vtb*' \) -type f -delete 2>/dev/null || true
 }
 
 test_key() {
@@ -199,6 +250,40 @@ baseline_top() {
     else
       baseline_done "$test" no-build "$start"
     fi
+  done
+  prune "$dir/build"
+}
+
+# The transmit baseline of one size runs all its tests in one call of the
+# runner. Its build is done once the runner has made its log folder.
+baseline_tx() {
+  local cfg=$1 dir="$out/baseline/tx_$1" start=$SECONDS pid rc=0 test name seed verdict seconds
+  prepare "$dir"
+  for test in "${@:3}"; do
+    test_fields "$test"
+  done >"$dir/tx_list.txt"
+  (cd "$dir" && KNOWN=/dev/null JOBS=$jobs BUILD_JOBS=$2 TEST_TIMEOUT=${MUTANT_BASELINE_LIMIT:-3600} \
+    dv/run_tx.sh build/tx "$dir/tx_list.txt") >"$dir/run.log" 2>&1 &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null && [[ ! -d $dir/build/tx/logs ]]; do
+    sleep 2
+  done
+  touch "$out/baseline/built_tx_$cfg"
+  echo "baseline build tx $cfg: done in $((SECONDS - start)) s"
+  wait "$pid" || rc=$?
+  for test in "${@:3}"; do
+    IFS=: read -r _ name seed <<<"$test"
+    read -r verdict _ _ _ seconds _ < <(awk -v name="$name" -v seed="$seed" '$2 == name && $3 == seed' \
+      "$dir/build/tx/results.txt" 2>/dev/null) || true
+    case ${verdict:-} in
+      PASS) verdict=passed ;;
+      FAIL) verdict=failed ;;
+      BROKEN) verdict=crashed ;;
+      *) verdict=no-build seconds=0s ;;
+    esac
+    echo "$verdict ${seconds%s}" >"$out/baseline/tests/$(test_key "$test").new"
+    mv "$out/baseline/tests/$(test_key "$test").new" "$out/baseline/tests/$(test_key "$test")"
+    echo "baseline $test: $verdict in ${seconds:-0}"
   done
   prune "$dir/build"
 }
@@ -261,6 +346,9 @@ mutant() {
       cfg=$(test_cfg "$test")
       wait_for "$out/baseline/built_$cfg"
       verdict=$(build_top "$dir" "$cfg" "${row_build_jobs[$cfg]:-$build_jobs}")
+    elif [[ $test == tx:* ]]; then
+      cfg=$(test_cfg "$test")
+      wait_for "$out/baseline/built_tx_$cfg"
     fi
     wait_for "$out/baseline/tests/$(test_key "$test")"
     read -r base_verdict base_seconds <"$out/baseline/tests/$(test_key "$test")"
@@ -273,6 +361,9 @@ mutant() {
       case $test in
         top:*)
           [[ $verdict == built ]] && verdict=$(run_top "$dir" "$test" "$limit" "$dir/test.log")
+          ;;
+        tx:*)
+          verdict=$(run_tx "$dir" "$test" "$limit" "$dir/test.log" "${row_build_jobs[tx_$cfg]:-$build_jobs}")
           ;;
         *) verdict=$(run_unit "$dir" "$test" "$limit" "$dir/test.log") ;;
       esac
@@ -289,7 +380,7 @@ mutant() {
         *)
           status=$verdict
           [[ $verdict == no-build ]] && detail=$(grep -h -m1 '%Error' "$dir/build.log" "$dir/test.log" \
-            2>/dev/null | cut -c1-110) || true
+            "$dir"/build/tx/*/build.log 2>/dev/null | cut -c1-110) || true
           ;;
       esac
     fi
@@ -334,6 +425,11 @@ for id in "${selected[@]}"; do
       tests_of_cfg[$cfg]+="$test"$'\n'
       [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
       ;;
+    tx:*)
+      cfg=$(test_cfg "$test")
+      tests_of_cfg[tx_$cfg]+="$test"$'\n'
+      [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
+      ;;
     *)
       unit_tests+=("$test")
       rank_of[$id]=2
@@ -355,9 +451,14 @@ fi
 # constant recompiles every file of the copy.
 per_build=$((jobs / 2 > 1 ? jobs / 2 : 1))
 declare -A row_build_jobs=([full]=$((per_build > build_jobs ? per_build : build_jobs)))
+row_build_jobs[tx_full]=${row_build_jobs[full]}
 for cfg in "${!tests_of_cfg[@]}"; do
   mapfile -t cfg_tests < <(printf '%s' "${tests_of_cfg[$cfg]}" | sort -u)
-  baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &
+  if [[ $cfg == tx_* ]]; then
+    baseline_tx "${cfg#tx_}" "$per_build" "${cfg_tests[@]}" &
+  else
+    baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &
+  fi
 done
 if [[ ${#unit_tests[@]} -gt 0 ]]; then
   mapfile -t unit_tests < <(printf '%s\n' "${unit_tests[@]}" | sort -u)

@@ -46,3 +46,23 @@ lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a folder kept
 between runs, which saves the cold build of the unmutated testbench.
 `run.sh m08 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
+
+## Transmit block
+
+The transmit beamformer keeps its own table, `tx_mutants.tsv`, with ids `t01`
+upwards, so that no id can clash with a receive row. It was drawn with
+`MUTANT_BLOCK=tx draw.sh atsuta` from the transmit units (`rtl/nbf_tx_*.sv`
+without the package and the top), with its catching tests taken from
+`dv/tests/tx_tests.txt`. Element delays, waveform steps and levels, the CRC,
+descriptor fields and counters count as datapath. A drawn test is the reduced
+entry of its name in the list where there is one, because that build takes a
+quarter of the time.
+
+`MUTANT_BLOCK=tx run.sh` runs the table under `build/mutants/tx/` with the
+same verdicts as above. Its later tests, waivers and proofs are in
+`tx_retest.txt`, `tx_waived.txt` and `tx_equivalent.txt`, again with at most
+two waivers. Catching tests are named `tx:<name>:<seed>`. Every copy builds
+and runs through `dv/run_tx.sh` with a list of its one test, so the build limit
+and the test limit add up to one wall-clock limit. `make mutants` runs the
+receive table first and then the transmit table, and fails if either fails.
+
