@@ -6,17 +6,19 @@ interface nbf_ctl_if (
 );
   logic rst_n;
   logic block_rst_n;
-  logic [1:0] sync;
+  logic [2:0] sync;
   longint cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the second rising edge after rst_n rises
+  // The block leaves reset on the third rising edge after rst_n rises: two
+  // edges in the synchronizer of the top and one in the retiming flop at the
+  // entry of every unit
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync <= 2'b00;
-    else sync <= {sync[0], 1'b1};
+    if (!rst_n) sync <= 3'b000;
+    else sync <= {sync[1:0], 1'b1};
   end
-  assign block_rst_n = sync[1];
+  assign block_rst_n = sync[2];
 
   clocking cb @(posedge clk);
     default input #1step;
@@ -32,10 +34,11 @@ interface nbf_adc_if (
   logic [NCH*16-1:0] adc_data;
   logic [NCH-1:0] adc_valid;
   logic trig;
+  logic trig_skip;
 
   clocking cb @(posedge clk);
     default input #1step output #1;
-    output adc_data, adc_valid, trig;
+    output adc_data, adc_valid, trig, trig_skip;
   endclocking
 endinterface
 
@@ -157,7 +160,7 @@ interface nbf_axis_if (
   else nbf_tb_pkg::nbf_log::error("axis: tlast and tuser disagree");
   a_eol_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tvalid && tlast |-> tdata[31] == 1'b0 && tdata[63:48] == 16'd0 && tdata[47:45] == 3'd0)
+    tvalid && tlast |-> tdata[31] == 1'b0 && tdata[63:48] == 16'd0 && tdata[47:46] == 2'd0)
   else nbf_tb_pkg::nbf_log::error("axis: end-of-line word has bits set outside its fields");
 endinterface
 
