@@ -64,7 +64,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys_tx.log -s syn/elab_tx.ys
 
 # Self-checking tests
-test: test-py test-unit test-top faults test-tx test-pair
+test: test-py test-unit test-top faults test-tx tx-faults test-pair
 
 test-py:
 	python3 dv/tests/check_header.py

@@ -270,3 +270,92 @@ Later findings
        ``skip_stream``, ``soak`` with ``+SKIPS=30``, cover points
        ``C_FlagTxSkipped``, ``C_TxSkippedCut`` and ``C_TxSkippedExact``
      - passes
+
+Transmit beamformer
+-------------------
+
+The transmit plan was reviewed in the same way before its RTL was written, by
+a reviewer who had no part in it. Each finding below was fixed in the plan and
+then in the Nagoya-BF transmit beamformer interface specification. The tests
+named are in ``dv/tests/tx_tests.txt`` and run in ``make test-tx``, and the
+pairing test runs both blocks in ``make test-pair``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 18 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - T1. Internal mode with an interval of 257 cycles. The receive
+       trigger alternates between the two cycles of the ADC sample period, so
+       time zero moves by half a sample from event to event, which breaks
+       coherent ensembles.
+     - high
+     - ``sample_i`` and ``CTRL.ALIGN``. With ``ALIGN`` every slot begins on
+       the sample grid, and an odd interval is a format error.
+     - ``align_grid``, ``align_odd``
+     - passes
+   * - T2. The receive watchdog was to retire one line per skipped event. A
+       10 ms inhibit at 1,000-cycle intervals skips 960 events while the
+       receive side retires about 800 lines, so every later line uses a table
+       160 lines off, unflagged. Late syncs and commits slip the count too.
+     - high
+     - Every slot with the receive flag pulses ``rx_trig_o``, fired or
+       skipped, with ``rx_skip_o`` for a skipped slot. The receive block
+       takes ``trig_skip_i`` and ends such a line with ``TX_SKIPPED``.
+       ``SYNC_TIMEOUT`` turns a missing sync into a skipped slot.
+     - ``inhibit_idle``, ``external_sync``, the receive tests
+       ``skip_normal``, ``skip_cut``, ``skip_ignored``, ``skip_watchdog``,
+       ``skip_stream`` and the pairing test
+     - see the pairing row of the README
+   * - T3. Interval 256 and ``ABORT_CLAMP`` 100. An inhibit at fire + 200
+       clamps elements past the next fire, so the next event fires into a
+       clamping channel. ``ABORT`` followed at once by a commit does the same.
+     - high
+     - The sequencer fires only into an idle array, and a slot that finds an
+       abort clamp is skipped with ``BUSY``. ``ABORT_CLAMP`` is at most 63.
+     - ``abort_clamp_busy``
+     - passes
+   * - T4. A reset of the transmit block alone at beat 10 of a burst. The
+       interconnect still owes 12 beats, which arrive after the next commit,
+       so each later event could play its predecessor's descriptor.
+       ``ABORT`` and clearing ``ENABLE`` did not drain a running fetch.
+     - high
+     - The header carries the event index, ``rlast`` must come with beat 22,
+       the AXI slave is reset with the block, and ``ABORT`` and ``ENABLE``
+       cleared drain the running fetch.
+     - ``reset_midburst``, ``ctrl_mid_burst``, ``rlast_framing``,
+       ``format_rules``
+     - passes
+   * - T5. External mode. Event 0 fired as soon as its descriptor was ready,
+       so the first event after every start was off the master time base.
+     - medium
+     - Slot 0 begins at the first sync edge after its descriptor is ready.
+     - ``external_sync``
+     - passes
+   * - T6. A stop, commit, abort or inhibit in the cycle of a fire, or a
+       descriptor ready in its slot's first cycle, had no stated outcome, and
+       a commit discarded the prefetched event without a record.
+     - low
+     - The specification states each outcome, and a slot that never begins
+       has no record.
+     - ``ctrl_at_slot``, ``desc_ready_edge``, ``inhibit_mid_event``,
+       ``commit_running``
+     - passes
+   * - T7. Interval 256 with ``FireLatency + T0_OFFSET`` of 300. Trigger k
+       would come after fire k + 1 and be lost by a single countdown.
+     - low
+     - A format error when ``FireLatency + T0_OFFSET`` is at least the
+       interval, and the effective ``FALLBACK_INTERVAL`` is above it too.
+     - ``format_rules``, ``regs_effective``
+     - passes
+   * - T8. The AXI slave never answers the fetch of event 0, and the block
+       waits with no record or interrupt.
+     - low
+     - The first slot is taken as ``NOT_READY`` after ``FALLBACK_INTERVAL``,
+       and later slots go on while the read is outstanding.
+     - ``first_slot_fallback``
+     - passes
