@@ -127,6 +127,8 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `regs_irq` | each interrupt source under each enable, and write-one-to-clear |
 | `regs_log_overflow` | 19 flagged records into a log of 16, read out in order |
 | `regs_same_cycle` | counter clear, interrupt clear, log clear and a pop of a full log from two cycles before to five cycles after a record |
+| `regs_counter_clear` | counter clear and log clear each leave the other alone, clears without lane 0 do nothing, `COUNTER_CLEAR` reads 0, and a counter clear at a record and 4 cycles after one |
+| `regs_ctrl_strobes` | `ENABLE`, `COMMIT`, `STOP` and `ABORT` act only with lane 0 written, and shadow registers take only the strobed lanes |
 | `random_frames` | random frames as in the fault campaign but without damage |
 
 `regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access up to the
