@@ -54,6 +54,7 @@ class nbf_tx_regs_model;
   bit [7:0] irq_clear_now;
 
   view_at_t history[$];
+  int counted[11];
   int records;
   int flagged;
   int lost_records;
@@ -298,6 +299,7 @@ class nbf_tx_regs_model;
   function void end_cycle(longint c);
     nbf_tx_view_t v;
     for (int i = 0; i < 11; i++) begin
+      if (count_now[i]) counted[i]++;
       if (counter_clear_now) counters[i] = count_now[i] ? 32'd1 : 32'd0;
       else if (count_now[i] && counters[i] != 32'hFFFF_FFFF) begin
         counters[i]++;

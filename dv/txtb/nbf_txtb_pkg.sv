@@ -28,4 +28,5 @@ package nbf_txtb_pkg;
   `include "nbf_tx_tests_abort.sv"
   `include "nbf_tx_tests_regs.sv"
   `include "nbf_tx_tests_faults.sv"
+  `include "nbf_tx_tests_edges.sv"
 endpackage

@@ -128,6 +128,31 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `regs_log_overflow` | 19 flagged records into a log of 16, read out in order |
 | `regs_same_cycle` | counter clear, interrupt clear, log clear and a pop of a full log from two cycles before to five cycles after a record |
 | `random_frames` | random frames as in the fault campaign but without damage |
+| `counter_saturation` | each counter forced to 0xFFFFFFFD, then four events of its kind: it must reach 0xFFFFFFFF with `COUNTER_SAT`, stay there and not raise `COUNTER_SAT` again, then a counter clear around a record that steps `CNT_SKIPPED` from 0xFFFFFFFE and from 0xFFFFFFFF |
+| `ext_waiting_ctrl` | `COMMIT` and `STOP` acting at due - 1, due, due + 1, one cycle before the sync timeout and at it, each with no sync or a sync allowing the cycle before, the cycle of or the cycle after the action |
+| `frame_end_regs` | `STATUS`, `IRQ_STATUS` (`FRAME_DONE`), the record registers and a counter read 4 cycles after a frame end: last repeat in both modes, `STOP` in a slot and before the first slot, `ABORT` in flight and in the final slot, and a switch to a committed frame |
+| `external_random` | random external frames with syncs on time, late, early, at and one before the timeout, missing, in bursts and as long levels, and inhibits in slots and across slot starts |
+
+`frame_end_regs` and `ext_waiting_ctrl` place their reads so that the setup
+phase falls 4 cycles after the frame end, where only the value after the end
+is accepted. `CURRENT` is read in the final slot, because the specification
+leaves it open once the frame has ended.
+
+## Counter force
+
+A counter cannot be brought near 0xFFFFFFFF by events in a test of sensible
+length, so `counter_saturation` forces the counter register inside the design
+(`dut.u_regs.g_counter[i].count_q`, counter `i` in the order of the counter
+list). This test-only force in `nbf_txtb.sv` is the only place where the
+testbench reaches into the design. The force is held over one clock edge and
+released, in a cycle 20 cycles into a slot where no counter steps, and the
+model takes the same value in the same cycle. The register file's assertions
+are switched off for that jump and on again two cycles later. Everything from
+the forced value on is compared as usual.
+
+A frame number wrap needs 65,537 slots of at least 256 cycles, about 16.8
+million cycles. The testbench runs roughly 12,000 cycles a second in either
+size, which would make it a test of over 20 minutes, so no test covers the wrap.
 
 `regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access up to the
 record's own slot end must leave the record's effect, one more than 3 cycles
