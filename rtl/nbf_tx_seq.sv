@@ -65,6 +65,7 @@ module nbf_tx_seq
   logic final_q, final_d;
   logic started_q, started_d;
   logic late_q, late_d;
+  logic ready_in_time_q, ready_in_time_d;
   logic defer_missing_q, defer_missing_d;
 
   // Per-frame constants
@@ -118,12 +119,13 @@ module nbf_tx_seq
 
   // Decisions of this cycle
   logic commit_in;
+  logic ready_in_time;
   logic due_now;
   logic want;
   logic want_missing;
   logic go;
   logic go_missing;
-  logic go_not_ready;
+  logic go_deadline;
   logic defer;
   logic open_window;
   logic end_due;
@@ -153,6 +155,11 @@ module nbf_tx_seq
   assign abort_seen = abort_i || inhibit_rise;
   assign rx_owed = rx_armed_q || rx_trig_q;
 
+  // Descriptor 0 makes slot 0 due only when it is ready by the deadline cycle. One that
+  // arrives later, while the old frame's trigger still holds the slot, must not open a sync
+  // window, so the slot then begins directly once that wait is over.
+  assign ready_in_time = ready_in_time_q || (head_valid_i && !late_q);
+
   // Head entry
   // The slot timing looks at head_valid_i alone. The index compare only keeps a stray entry
   // from firing, and it stays off the frame decisions to keep them short.
@@ -167,21 +174,22 @@ module nbf_tx_seq
     want_missing = 1'b0;
     go           = 1'b0;
     go_missing   = 1'b0;
-    go_not_ready = 1'b0;
+    go_deadline  = 1'b0;
     defer        = 1'b0;
     open_window  = 1'b0;
     end_due      = 1'b0;
     early        = 1'b0;
 
     unique case (state_q)
-      // Slot 0 is due when its descriptor is ready, or begins not ready at the deadline
+      // Slot 0 is due when its descriptor is ready by the deadline, or else begins at the
+      // deadline with the head of that cycle, past the sample grid and any sync
       SeqFirst: begin
         if (!rx_owed) begin
-          if (head_valid_i) begin
+          if (ready_in_time) begin
             due_now = 1'b1;
           end else if (tick_q || late_q) begin
-            go           = 1'b1;
-            go_not_ready = 1'b1;
+            go          = 1'b1;
+            go_deadline = 1'b1;
           end
         end
       end
@@ -282,6 +290,7 @@ module nbf_tx_seq
     final_d         = final_q;
     started_d       = started_q;
     late_d          = late_q || ((state_q == SeqFirst) && tick_q);
+    ready_in_time_d = (state_q == SeqFirst) && ready_in_time;
     defer_missing_d = defer_missing_q;
     cur_frame_d     = cur_frame_q;
     cur_event_d     = cur_event_q;
@@ -351,16 +360,17 @@ module nbf_tx_seq
       running_d = 1'b0;
     end
     if (frame_start) begin
-      state_d        = SeqFirst;
-      running_d      = 1'b1;
-      final_d        = 1'b0;
-      started_d      = 1'b0;
-      late_d         = 1'b0;
-      cur_frame_d    = '0;
-      cur_event_d    = '0;
-      timer_load     = 1'b1;
-      timer_load_one = 1'b0;
-      timer_value    = start_frame.fallback;
+      state_d         = SeqFirst;
+      running_d       = 1'b1;
+      final_d         = 1'b0;
+      started_d       = 1'b0;
+      late_d          = 1'b0;
+      ready_in_time_d = 1'b0;
+      cur_frame_d     = '0;
+      cur_event_d     = '0;
+      timer_load      = 1'b1;
+      timer_load_one  = 1'b0;
+      timer_value     = start_frame.fallback;
     end
   end
 
@@ -433,6 +443,7 @@ module nbf_tx_seq
       final_q         <= 1'b0;
       started_q       <= 1'b0;
       late_q          <= 1'b0;
+      ready_in_time_q <= 1'b0;
       defer_missing_q <= 1'b0;
       cur_frame_q     <= '0;
       cur_event_q     <= '0;
@@ -464,6 +475,7 @@ module nbf_tx_seq
       final_q         <= final_d;
       started_q       <= started_d;
       late_q          <= late_d;
+      ready_in_time_q <= ready_in_time_d;
       defer_missing_q <= defer_missing_d;
       cur_frame_q     <= cur_frame_d;
       cur_event_q     <= cur_event_d;
@@ -655,7 +667,8 @@ module nbf_tx_seq
   `NBF_ASSERT(IntervalLegal, slot_o |-> slot_interval >= TxIntervalW'(TxMinInterval))
   `NBF_ASSERT(FirstSlotZero, slot_o && !chk_seen_q |-> (slot_frame_o == '0) && (slot_event_o == '0))
   `NBF_ASSERT(SlotsInOrder, slot_o && chk_seen_q |-> chk_same_frame || chk_next_frame)
-  `NBF_ASSERT(SlotAligned, slot_o && frame_q.align && !go_not_ready |-> sample_i)
+  `NBF_ASSERT(SlotAligned, slot_o && frame_q.align && !go_deadline |-> sample_i)
+  `NBF_COVER(FirstSlotLateHeadFires, fire_o && go_deadline)
   `NBF_ASSERT(SlotApart, slot_o && chk_seen_q |-> chk_gap_q >= TxIntervalW'(TxMinInterval))
 
   // Control

@@ -17,6 +17,7 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
       "commit_running": commit_running();
       "axi_stress": axi_stress();
       "first_slot_after_trigger": first_slot_after_trigger();
+      "late_first_after_trigger": late_first_after_trigger();
       "stop_waiting": stop_waiting();
       default: super.run_more(name, found);
     endcase
@@ -255,6 +256,40 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
     env.wait_slots(env.model.slots.size() + 2);
     finish_frame();
     env.expect_that(env.model.slots[2].start > trig_at, "first slot after the old trigger");
+  endtask
+
+  // As above in external mode, with descriptor 0 of the new frame held past F + FALLBACK_INTERVAL
+  // but ready before the old trigger. Slot 0 begins in the cycle after that trigger without
+  // waiting for a sync, and it fires because its descriptor is ready by then.
+  task late_first_after_trigger();
+    nbf_tx_frame f = new_frame(2, 0);
+    nbf_tx_frame g = new_frame(2, 1);
+    longint trig_at;
+    longint fs;
+    f.t0_offset = 1500;
+    fill_good(f, 60);
+    foreach (f.descs[k]) f.descs[k].rx_trig = 1'b1;
+    fill_good(g, 60);
+    g.fallback = 300;
+    g.t0_offset = 0;
+    g.external = 1'b1;
+    env.place(g);
+    env.mem.hold[g.addr(0)+8*21] = 64'h7FFF_FFFF_FFFF_FFFF;
+    env.run_frame(f);
+    env.wait_slots(2);
+    trig_at = env.model.slot_start + 4 + 1500;
+    env.wait_cycles(20);
+    env.abort_frame();
+    env.write_settings(g);
+    env.commit(g);
+    env.wait_frame_start(1, fs);
+    env.mem.hold[g.addr(0)+8*21] = fs + 400;
+    env.wait_slots(env.model.slots.size() + 2);
+    finish_frame();
+    env.expect_that(fs + 402 < trig_at, "descriptor 0 ready before the old trigger");
+    env.expect_that(env.model.slots[2].start == trig_at + 1, "slot 0 in the cycle after the trigger");
+    env.expect_that(env.model.records[2].fired && env.model.records[2].flags == '0,
+                    "slot 0 fires without flags");
   endtask
 
   // STOP while the frame waits for its first slot

@@ -114,6 +114,7 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `commit_running` | a commit while a frame runs starts the new frame at the next boundary |
 | `axi_stress` | rvalid gaps, arready delays and latency changes between 1 and 250 cycles |
 | `first_slot_after_trigger` | a new frame right after `ABORT` waits for the old frame's receive trigger |
+| `late_first_after_trigger` | as above in external mode, with descriptor 0 ready after `F + FALLBACK_INTERVAL` but before the old trigger, so slot 0 begins in the cycle after the trigger without a sync and fires |
 | `stop_waiting` | `STOP` before the first slot |
 | `inhibit_idle` | inhibit with no frame, between events, and across slot starts |
 | `inhibit_mid_event` | inhibit rising from three cycles before a slot to the last cycle of its event, with every pulser cycle after the abort counted |
