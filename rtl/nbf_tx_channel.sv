@@ -196,6 +196,9 @@ module nbf_tx_channel
 
   // Abort clamp from A exactly for an element that would show a waveform cycle in A,
   // whatever level that cycle has
+  // The array takes the frame register's setting, which changes only after a frame start
+  `NBF_ASSERT(ClampSettingHeld,
+              abort_i && !clamp_running && level_on_q |=> $stable(abort_clamp_i))
   `NBF_ASSERT(ClampWhenInWave,
               abort_i && !clamp_running && level_on_q && (abort_clamp_i != '0) |=> abort_clamp_q)
   `NBF_ASSERT(OffWhenNotInWave,

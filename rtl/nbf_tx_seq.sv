@@ -30,6 +30,7 @@ module nbf_tx_seq
     output logic          [TxFrameW-1:0] slot_frame_o,
     output logic          [TxEventW-1:0] slot_event_o,
     output logic                         fire_o,
+    output logic          [TxClampW-1:0] abort_clamp_o,
     output logic                         array_abort_o,
     output logic                         rx_trig_o,
     output logic                         rx_skip_o,
@@ -537,6 +538,7 @@ module nbf_tx_seq
   assign slot_frame_o    = cur_frame_q;
   assign slot_event_o    = cur_event_q;
   assign fire_o          = fire;
+  assign abort_clamp_o   = frame_q.abort_clamp;
 
   // Array abort
   // Each abort is held for the two cycles before its A, so a fire in A - 1 or A is cancelled

@@ -54,6 +54,8 @@ module nbf_tx_top
     output logic                  m_axi_rready_o
 );
 
+  `include "nbf_assert.svh"
+
   // Reset and synchronizers
   logic                         rst_n;
   logic                         sync_level;
@@ -74,6 +76,7 @@ module nbf_tx_top
   logic          [TxFrameW-1:0] slot_frame;
   logic          [TxEventW-1:0] slot_event;
   logic                         fire;
+  logic          [TxClampW-1:0] abort_clamp;
   logic                         array_abort;
   logic                         record_valid;
   tx_record_t                   record;
@@ -164,6 +167,7 @@ module nbf_tx_top
       .slot_frame_o   (slot_frame),
       .slot_event_o   (slot_event),
       .fire_o         (fire),
+      .abort_clamp_o  (abort_clamp),
       .array_abort_o  (array_abort),
       .rx_trig_o      (rx_trig_o),
       .rx_skip_o      (rx_skip_o),
@@ -222,12 +226,20 @@ module nbf_tx_top
       .elements_i     (head_elements),
       .wave_i         (head_wave),
       .abort_i        (array_abort),
-      .abort_clamp_i  (frame.abort_clamp),
+      .abort_clamp_i  (abort_clamp),
       .tx_pos_o       (tx_pos_o),
       .tx_neg_o       (tx_neg_o),
       .tx_clamp_o     (tx_clamp_o),
       .clamp_pending_o(clamp_pending),
       .busy_o         (array_busy)
   );
+
+  // Pin latencies
+  // The sequencer takes the sync edge one cycle after the level and holds an abort on the array
+  // one cycle before its outputs are forced.
+  `NBF_ASSERT(SyncLatency, $rose(sync_i) |-> ##(TxSyncLatency - 1) $rose(sync_level),
+              clk_i, rst_n)
+  `NBF_ASSERT(InhibitLatency, $rose(inhibit_i) |-> ##(TxInhibitLatency - 1) array_abort,
+              clk_i, rst_n)
 
 endmodule
