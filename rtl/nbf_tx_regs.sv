@@ -506,11 +506,11 @@ module nbf_tx_regs
   end
 
   // Inhibit edge
-  // The previous level resets high, so an inhibit synchronizer that resets
-  // high gives no edge when it settles low after reset.
+  // The synchronizer resets low like this flop, so STATUS.INHIBIT reads 0 out of reset and
+  // an inhibit held high through reset raises INHIBIT once it has passed the synchronizer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inhibit_q <= 1'b1;
+      inhibit_q <= 1'b0;
     end else begin
       inhibit_q <= status_i.inhibit;
     end
