@@ -77,26 +77,38 @@ combinational. The types are those of ``nbf_tx_pkg``.
      - Type
      - Meaning
    * - ``frame_o``
-     - ``tx_frame_t``
-     - settings of the running frame, stable between frame starts
+     - ``tx_frame_t``, combinational
+     - settings of the running frame, stable between frame starts. In the
+       cycle of a frame start it already carries the new settings, so the
+       fetch can request event 0 at once.
    * - ``frame_start_o``
-     - logic
+     - logic, combinational
      - pulse in the cycle a frame starts, with ``frame_o`` already valid.
        The fetch drains a running burst, drops its entries and starts at
-       event 0 of frame 0.
+       event 0 of frame 0. A frame that follows a pending commit starts in
+       the cycle its slot would have begun, which is decided in that cycle.
    * - ``flush_o``
-     - logic
-     - pulse at a stop or abort. The fetch drains a running burst, drops
-       its entries and fetches nothing until the next ``frame_start_o``.
+     - logic, combinational
+     - pulse at a stop or abort, in the cycle it acts. The fetch drains a
+       running burst, drops its entries and fetches nothing until the next
+       ``frame_start_o``.
    * - ``slot_o``, ``slot_frame_o``, ``slot_event_o``
-     - logic, [15:0], [15:0]
+     - logic (combinational), [15:0], [15:0]
      - pulse in cycle ``S`` with the slot's frame number and event index.
        The fetch frees the slot's entry or, if the slot's descriptor is not
-       fetched yet, never fetches it.
+       fetched yet, never fetches it. The pulse is combinational because
+       slot 0 begins in the first cycle ``head_valid_i`` is high, an abort
+       acting in ``S`` stops the slot, and ``ALIGN`` reads ``sample_i`` in
+       ``S``.
    * - ``fire_o``
-     - logic
-     - pulse in cycle ``S`` when the event fires. The array takes the head
-       entry's elements and waveform at the edge that ends cycle ``S``.
+     - logic, combinational
+     - pulse in cycle ``S`` when the event fires, for the same reasons as
+       ``slot_o``. The array takes the head entry's elements and waveform at
+       the edge that ends cycle ``S``.
+   * - ``abort_clamp_o``
+     - logic [5:0]
+     - ``ABORT_CLAMP`` of the running frame from the frame register, so it
+       changes in the cycle after a frame start
    * - ``array_abort_o``
      - logic
      - high in cycle ``c`` makes the array force its outputs from cycle
@@ -142,4 +154,97 @@ combinational. The types are those of ``nbf_tx_pkg``.
 
 The frame settings that the fetch checks against (``DEAD_TIME``, ``MAX_ON``,
 ``T0_OFFSET``, ``ALIGN``, the event count and repeats) come from ``frame_o``.
-The array takes ``ABORT_CLAMP`` from it too.
+The array takes ``ABORT_CLAMP`` from ``abort_clamp_o`` instead, to keep the
+64 channels off the frame start logic. The registered value lags ``frame_o``
+only in the cycle of a frame start, and no element holds a level then. Every
+event of the old frame has either ended (a slot boundary comes at least 16
+cycles after its last driven cycle) or been cut by the abort that ended the
+frame. An assertion in the channel checks that the setting does not change
+in the cycle after an abort takes a level.
+
+Sequencer
+---------
+
+The sequencer keeps the running frame in a small state machine (idle, waiting
+for slot 0, in the gap after a slot, in a sync window, deferred by one cycle
+for ``ALIGN``). One down-counter times whatever comes next: the deadline of
+slot 0 at ``F + FALLBACK_INTERVAL``, the due cycle ``S + I`` of the next slot,
+or the end of a sync window. It is loaded in the cycle that starts the wait
+and raises a registered tick in the cycle the wait ends, so the 24-bit compare
+never sits in front of the slot decision.
+
+The slot decision itself is combinational. It looks at the tick, the
+synchronized sync edge, ``sample_i``, ``head_valid_i``, ``clamp_pending_i``,
+the synchronized inhibit level and any CTRL action of the cycle, and raises
+``slot_o`` and ``fire_o`` in the same cycle. The table follows one slot that
+fires, with an element of delay ``d`` and the receive trigger enabled. Pin
+times count from the cycle in which the pin changes.
+
+.. list-table:: Slot start pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - What happens
+   * - ``S - 3``
+     - a rising edge on ``sync_i`` is driven (external mode)
+   * - ``S - 2``
+     - the descriptor's ``rlast`` beat is accepted at the latest. The
+       ``inhibit_i`` pin level of this cycle is the one that counts.
+   * - ``S - 1``
+     - the synchronizer shows the sync edge as a level
+   * - ``S``
+     - the sequencer sees the registered sync edge, the head entry and the
+       synchronized inhibit. It raises ``slot_o`` and ``fire_o``, loads the
+       slot timer with the interval and the trigger timer with
+       ``T0_OFFSET + 3``, and opens the slot's record. The fetch frees the
+       entry, and the array copies the waveform and loads every delay at the
+       edge that ends the cycle.
+   * - ``S + 1``
+     - the delay counters run, and the previous slot's record goes to the
+       register file if it was still open
+   * - ``S + 1 + d``
+     - the delay counter reaches 0
+   * - ``S + 2 + d``
+     - the player is at step 0 and its level is written to the level
+       register
+   * - ``S + 3 + d``
+     - the output stage applies the interlock and any abort to that level
+   * - ``S + 4 + d``
+     - the pins show step 0 (``FireLatency`` is 4)
+   * - ``S + 4 + T0_OFFSET``
+     - ``rx_trig_o`` is high for one cycle
+   * - ``S + I``
+     - the timer ticks and the next slot is due
+
+Slot 0 has no predecessor, so it is due in the cycle ``head_valid_i`` first
+rises, and a flag remembers whether that happened by the deadline. When the
+descriptor was late, slot 0 begins at the deadline with whatever the head
+shows in that cycle and skips the sync window and the sample grid. In both
+cases slot 0 waits until the old frame's receive trigger has been sent. As an
+example, with ``FALLBACK_INTERVAL`` 300 and an old trigger 1,400 cycles after
+the frame start, a descriptor that is ready at ``F + 400`` does not make the
+slot due. Slot 0 begins in the cycle after the trigger and fires, even in
+external mode with no sync.
+
+A CTRL abort acting in cycle ``w + 1`` and a synchronized inhibit rise are
+each held on ``array_abort_o`` for two cycles, so the array forces its
+outputs from ``A``. A held inhibit keeps ``array_abort_o`` high until the
+synchronized level falls.
+
+Channel array
+-------------
+
+The array keeps one shared copy of the waveform, taken at a fire with the
+invert already applied, and one channel per element. A channel is a delay
+counter, a player that walks the shared steps and holds each for its count,
+a level register and an output stage. The output stage shows off in place of
+a level that would directly follow the opposite polarity.
+
+An abort reaches every channel in the cycle ``array_abort_o`` is high and
+forces the outputs from the next cycle. A channel whose level register holds
+a level of its waveform in that cycle loads ``ABORT_CLAMP`` and shows clamp
+for that many cycles. Every other channel goes off. A channel that is already
+clamping keeps its own count through a held or repeated abort.
+``clamp_pending_o`` is high from the abort cycle until the last clamp cycle,
+so the sequencer can mark a slot ``BUSY`` without waiting for the clamp to
+show on the pins.
