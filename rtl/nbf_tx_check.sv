@@ -98,31 +98,48 @@ module nbf_tx_check
   end
 
   // CRC of words 0 to 20
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
+  // The word is registered before the CRC, because the XOR tree of a whole
+  // word does not fit behind the input budget of the read data port
+  logic [TxAxiDataW-1:0] crc_word_q;
+  logic                  crc_step_q;
+  logic [          31:0] crc_field_q;
+  logic [          31:0] crc_q;
+  logic [          31:0] crc_next;
+
+  always_ff @(posedge clk_i) begin
+    if (in_crc) begin
+      crc_word_q <= beat_data_i;
+    end
+    if (is_crc) begin
+      crc_field_q <= beat_data_i[31:0];
+    end
+  end
 
   nbf_crc32 u_crc (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .crc_i (crc_q),
-      .data_i(beat_data_i),
+      .data_i(crc_word_q),
       .crc_o (crc_next)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      crc_step_q <= 1'b0;
       crc_q <= '1;
-    end else if (start_i) begin
-      crc_q <= '1;
-    end else if (in_crc) begin
-      crc_q <= crc_next;
+    end else begin
+      crc_step_q <= in_crc;
+      if (start_i) begin
+        crc_q <= '1;
+      end else if (crc_step_q) begin
+        crc_q <= crc_next;
+      end
     end
   end
 
   // Flags collected beat by beat
   logic axi_error_q;
   logic framing_q;
-  logic crc_bad_q;
   logic reserved_q;
   logic last_q;
   logic reserved_beat;
@@ -143,7 +160,6 @@ module nbf_tx_check
     if (!rst_ni) begin
       axi_error_q <= 1'b0;
       framing_q <= 1'b0;
-      crc_bad_q <= 1'b0;
       reserved_q <= 1'b0;
       last_q <= 1'b0;
     end else begin
@@ -151,16 +167,12 @@ module nbf_tx_check
       if (start_i) begin
         axi_error_q <= 1'b0;
         framing_q <= 1'b0;
-        crc_bad_q <= 1'b0;
         reserved_q <= 1'b0;
       end else if (beat_i) begin
         axi_error_q <= axi_error_q | beat_error_i;
         if (beat_last_i != (beat_index_i == TxBeatW'(TxCrcWord)) &&
             beat_index_i <= TxBeatW'(TxCrcWord)) begin
           framing_q <= 1'b1;
-        end
-        if (is_crc) begin
-          crc_bad_q <= ~crc_q != beat_data_i[31:0];
         end
         reserved_q <= reserved_q | reserved_beat;
       end
@@ -317,6 +329,10 @@ module nbf_tx_check
   // Outcome
   logic span_bad;
   logic rules_bad;
+  logic crc_bad;
+
+  // Word 20 went into the CRC by the rlast cycle at the latest
+  assign crc_bad = ~crc_q != crc_field_q;
 
   assign span_bad = margin_q[MarginW-1] || MarginW'(delay_max_q) > margin_q;
   assign rules_bad = header_bad_q || wave_bad_q || reserved_q || span_bad;
@@ -326,7 +342,7 @@ module nbf_tx_check
       status_o = DescAxi;
     end else if (framing_q) begin
       status_o = DescFormat;
-    end else if (crc_bad_q) begin
+    end else if (crc_bad) begin
       status_o = DescCrc;
     end else if (rules_bad) begin
       status_o = DescFormat;
@@ -343,6 +359,7 @@ module nbf_tx_check
   `NBF_ASSERT(WalkDoneAtGood, done_o && status_o == DescGood |-> !walk_run_q &&
               walk_count_q == WalkCountW'(WalkCycles))
   `NBF_ASSERT(NoBeatAtStart, start_i |-> !beat_i)
+  `NBF_ASSERT(CrcSettled, done_o && !framing_q |-> !crc_step_q)
   `NBF_ASSERT(WaveBeforeWalk, is_wave |-> !walk_run_q)
   `NBF_ASSERT(BeatIndexInRange, beat_i |-> beat_index_i <= TxBeatW'(TxDescWords))
   `NBF_ASSERT_KNOWN(StatusKnown, done_o ? status_o : DescGood)

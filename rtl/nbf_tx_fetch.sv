@@ -72,9 +72,26 @@ module nbf_tx_fetch
   } position_t;
 
   // Frame settings
+  // The last event and frame are registered, which is early enough because
+  // nothing is issued in the cycle of a frame start
   logic [TxEventW-1:0] last_event;
+  logic [TxEventW-1:0] last_event_q;
+  logic [TxFrameW-1:0] last_frame_q;
+  logic                forever_q;
 
   assign last_event = (frame_i.events == '0) ? '0 : frame_i.events - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_event_q <= '0;
+      last_frame_q <= '0;
+      forever_q <= 1'b0;
+    end else begin
+      last_event_q <= last_event;
+      last_frame_q <= frame_i.repeats - 1'b1;
+      forever_q <= frame_i.repeats == '0;
+    end
+  end
 
   function automatic position_t successor(position_t position, logic [TxEventW-1:0] last);
     position_t next;
@@ -151,8 +168,8 @@ module nbf_tx_fetch
   assign issue = active_q && !frame_start_i && !flush_i && !slot_at_fetch &&
                  count_q < CountW'(Entries) && !arvalid_q && !outstanding_q;
   assign advance = active_q && !frame_start_i && !flush_i && (issue || slot_at_fetch);
-  assign frame_last = fetch_q.event_no == last_event && frame_i.repeats != '0 &&
-                      fetch_q.frame + 1'b1 == frame_i.repeats;
+  assign frame_last = fetch_q.event_no == last_event_q && !forever_q &&
+                      fetch_q.frame == last_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,8 +185,8 @@ module nbf_tx_fetch
         active_q <= 1'b0;
       end
       if (advance) begin
-        fetch_q <= successor(fetch_q, last_event);
-        if (fetch_q.event_no == last_event) begin
+        fetch_q <= successor(fetch_q, last_event_q);
+        if (fetch_q.event_no == last_event_q) begin
           fetch_addr_q <= frame_i.base;
         end else begin
           fetch_addr_q <= fetch_addr_q + frame_i.stride;
@@ -342,17 +359,48 @@ module nbf_tx_fetch
   end
 
   // Head is ready and belongs to the next slot
-  position_t next_slot_d;
+  // Next slot and the one after it, so the match of the head entry is
+  // compared from flops ahead of the slot
+  position_t            after_slot_q;
+  position_t            first_after;
+  logic                 head_next;
+  logic [Entries-1:0] entry_after;
 
-  always_comb begin
-    next_slot_d = next_slot_q;
-    if (frame_start_i) begin
-      next_slot_d = '0;
+  assign first_after = (last_event == '0) ? '{frame: 1, event_no: 0} : '{frame: 0, event_no: 1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_slot_q  <= '0;
+      after_slot_q <= '0;
+    end else if (frame_start_i) begin
+      next_slot_q  <= '0;
+      after_slot_q <= first_after;
     end else if (slot_i) begin
-      next_slot_d = successor(slot, last_event);
+      next_slot_q  <= after_slot_q;
+      after_slot_q <= successor(after_slot_q, last_event_q);
     end
-    head_valid_d = count_d != '0 && complete_d[0] && info_d[0].frame == next_slot_d.frame &&
-                   info_d[0].event_no == next_slot_d.event_no;
+  end
+
+  assign head_next = info_q[0].frame == next_slot_q.frame &&
+                     info_q[0].event_no == next_slot_q.event_no;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_match
+    assign entry_after[entry] = info_q[entry].frame == after_slot_q.frame &&
+                                info_q[entry].event_no == after_slot_q.event_no;
+  end
+
+  // A new entry is never complete, so only the two held entries can become a
+  // valid head
+  always_comb begin
+    logic head_matches;
+    if (free_head) begin
+      head_matches = entry_after[1];
+    end else if (slot_i) begin
+      head_matches = entry_after[0];
+    end else begin
+      head_matches = head_next;
+    end
+    head_valid_d = count_d != '0 && complete_d[0] && head_matches;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,11 +408,9 @@ module nbf_tx_fetch
       count_q <= '0;
       complete_q <= '0;
       info_q <= '0;
-      next_slot_q <= '0;
       head_valid_o <= 1'b0;
     end else begin
       count_q <= count_d;
-      next_slot_q <= next_slot_d;
       complete_q <= complete_d;
       info_q <= info_d;
       head_valid_o <= head_valid_d;
@@ -416,6 +462,8 @@ module nbf_tx_fetch
   `NBF_ASSERT(SlotKnown, slot_i && active_q && !frame_start_i |-> (count_q != '0) ? free_head :
               slot_at_fetch)
   `NBF_ASSERT(NoSlotAtFrameStart, frame_start_i |-> !slot_i)
+  `NBF_ASSERT(SlotInOrder, slot_i |-> slot == next_slot_q)
+  `NBF_ASSERT(AfterFollowsNext, active_q |-> after_slot_q == successor(next_slot_q, last_event_q))
 
   // A slot begun in the cycle a burst could be issued keeps its descriptor
   // from being fetched, and otherwise the burst goes out in the next cycle
