@@ -13,7 +13,7 @@ module nbf_tx_check
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings of the running frame, of which we check against a few
+    // Only the rule settings of the frame are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input tx_frame_t frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,10 +30,10 @@ module nbf_tx_check
     input logic                  beat_last_i,
 
     // Outcome, one cycle after the rlast beat
-    output logic                           done_o,
-    output tx_desc_status_e                status_o,
-    output logic            [ TxSpanW-1:0] span_o,
-    output tx_header_t                     header_o
+    output logic                          done_o,
+    output tx_desc_status_e               status_o,
+    output logic            [TxSpanW-1:0] span_o,
+    output tx_header_t                    header_o
 );
 
   `include "nbf_assert.svh"
@@ -85,8 +85,8 @@ module nbf_tx_check
   assign dead_time = (frame_i.dead_time == '0) ? TxDeadW'(1) : frame_i.dead_time;
 
   // Header
-  tx_header_t          header_q;
-  logic [TxEventW-1:0] event_q;
+  tx_header_t                header_q;
+  logic       [TxEventW-1:0] event_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -166,8 +166,8 @@ module nbf_tx_check
       last_q <= beat_i && beat_last_i;
       if (start_i) begin
         axi_error_q <= 1'b0;
-        framing_q <= 1'b0;
-        reserved_q <= 1'b0;
+        framing_q   <= 1'b0;
+        reserved_q  <= 1'b0;
       end else if (beat_i) begin
         axi_error_q <= axi_error_q | beat_error_i;
         if (beat_last_i != (beat_index_i == TxBeatW'(TxCrcWord)) &&
@@ -206,7 +206,7 @@ module nbf_tx_check
     logic keep_running;
     logic first_wins;
     keep_running = delay_max_q >= pair_max_q[0] && delay_max_q >= pair_max_q[1];
-    first_wins = pair_max_q[0] >= pair_max_q[1];
+    first_wins   = pair_max_q[0] >= pair_max_q[1];
     if (keep_running) begin
       delay_max_d = delay_max_q;
     end else if (first_wins) begin
@@ -265,9 +265,12 @@ module nbf_tx_check
   always_comb begin
     walk_next = walk_q;
     for (int step = 0; step < StepsPerCycle; step++) begin
-      walk_next = walk_step(walk_next, steps_q[step],
-                            TxStepCntW'(walk_count_q) * TxStepCntW'(StepsPerCycle) +
-                            TxStepCntW'(step) < header_q.steps, dead_time);
+      walk_next = walk_step(
+        walk_next,
+        steps_q[step],
+        TxStepCntW'(walk_count_q) * TxStepCntW'(StepsPerCycle) + TxStepCntW'(step) < header_q.steps,
+        dead_time
+      );
     end
   end
 
@@ -332,9 +335,9 @@ module nbf_tx_check
   logic crc_bad;
 
   // Word 20 went into the CRC by the rlast cycle at the latest
-  assign crc_bad = ~crc_q != crc_field_q;
+  assign crc_bad   = ~crc_q != crc_field_q;
 
-  assign span_bad = margin_q[MarginW-1] || MarginW'(delay_max_q) > margin_q;
+  assign span_bad  = margin_q[MarginW-1] || MarginW'(delay_max_q) > margin_q;
   assign rules_bad = header_bad_q || wave_bad_q || reserved_q || span_bad;
 
   always_comb begin
@@ -351,13 +354,14 @@ module nbf_tx_check
     end
   end
 
-  assign done_o = last_q;
+  assign done_o   = last_q;
   assign header_o = header_q;
-  assign span_o = span_base_q + TxSpanW'(delay_max_q);
+  assign span_o   = span_base_q + TxSpanW'(delay_max_q);
 
   // A good descriptor has had every partial result in place
-  `NBF_ASSERT(WalkDoneAtGood, done_o && status_o == DescGood |-> !walk_run_q &&
-              walk_count_q == WalkCountW'(WalkCycles))
+  `NBF_ASSERT(
+      WalkDoneAtGood,
+      done_o && status_o == DescGood |-> !walk_run_q && walk_count_q == WalkCountW'(WalkCycles))
   `NBF_ASSERT(NoBeatAtStart, start_i |-> !beat_i)
   `NBF_ASSERT(CrcSettled, done_o && !framing_q |-> !crc_step_q)
   `NBF_ASSERT(WaveBeforeWalk, is_wave |-> !walk_run_q)

@@ -14,12 +14,12 @@ module nbf_tx_fetch
     input logic rst_ni,
 
     // Running frame and slots
-    input logic                frame_start_i,
-    input logic                flush_i,
-    input logic                slot_i,
-    input logic [TxFrameW-1:0] slot_frame_i,
-    input logic [TxEventW-1:0] slot_event_i,
-    input tx_frame_t           frame_i,
+    input logic                     frame_start_i,
+    input logic                     flush_i,
+    input logic                     slot_i,
+    input logic      [TxFrameW-1:0] slot_frame_i,
+    input logic      [TxEventW-1:0] slot_event_i,
+    input tx_frame_t                frame_i,
 
     // AXI4 read master
     output logic [TxAxiAddrW-1:0] m_axi_araddr_o,
@@ -40,11 +40,11 @@ module nbf_tx_fetch
     output logic                  m_axi_rready_o,
 
     // Head entry
-    output logic                          head_valid_o,
-    output tx_desc_info_t                 head_o,
-    output tx_element_t   [NCH-1:0]       head_elements_o,
-    output tx_wave_t                      head_wave_o,
-    output logic                          busy_o
+    output logic                    head_valid_o,
+    output tx_desc_info_t           head_o,
+    output tx_element_t   [NCH-1:0] head_elements_o,
+    output tx_wave_t                head_wave_o,
+    output logic                    busy_o
 );
 
   `include "nbf_assert.svh"
@@ -106,17 +106,17 @@ module nbf_tx_fetch
   endfunction
 
   // Bus state
-  logic             arvalid_q;
-  logic [BaseW-1:0] araddr_q;
-  logic             outstanding_q;
-  logic             attached_q;
-  logic             finish_q;
+  logic               arvalid_q;
+  logic [  BaseW-1:0] araddr_q;
+  logic               outstanding_q;
+  logic               attached_q;
+  logic               finish_q;
   logic [TxBeatW-1:0] beat_q;
 
-  logic beat;
-  logic own_beat;
-  logic own_last;
-  logic ar_done;
+  logic               beat;
+  logic               own_beat;
+  logic               own_last;
+  logic               ar_done;
 
   assign beat = m_axi_rvalid_i && m_axi_rready_o;
   assign ar_done = m_axi_arvalid_o && m_axi_arready_i;
@@ -124,40 +124,39 @@ module nbf_tx_fetch
   assign own_last = own_beat && m_axi_rlast_i;
 
   // Fetch position
-  logic             active_q;
-  position_t        fetch_q;
-  logic [BaseW-1:0] fetch_addr_q;
-  position_t        next_slot_q;
-  position_t        slot;
+  logic                                 active_q;
+  position_t                            fetch_q;
+  logic          [  BaseW-1:0]          fetch_addr_q;
+  position_t                            next_slot_q;
+  position_t                            slot;
 
-  logic             slot_at_fetch;
-  logic             issue;
-  logic             advance;
-  logic             frame_last;
+  logic                                 slot_at_fetch;
+  logic                                 issue;
+  logic                                 advance;
+  logic                                 frame_last;
 
   // Buffer
-  logic      [CountW-1:0] count_q;
-  logic      [Entries-1:0] complete_q;
-  logic                    fill_index_q;
-  tx_desc_info_t [Entries-1:0] info_q;
-  tx_wave_t [Entries-1:0] wave_q;
-  element_t [Entries-1:0][NCH-1:0] elements_q;
+  logic          [ CountW-1:0]          count_q;
+  logic          [Entries-1:0]          complete_q;
+  logic                                 fill_index_q;
+  tx_desc_info_t [Entries-1:0]          info_q;
+  tx_wave_t      [Entries-1:0]          wave_q;
+  element_t      [Entries-1:0][NCH-1:0] elements_q;
 
-  logic      [CountW-1:0] count_d;
-  logic      [Entries-1:0] complete_d;
-  tx_desc_info_t [Entries-1:0] info_d;
-  tx_wave_t [Entries-1:0] wave_d;
-  element_t [Entries-1:0][NCH-1:0] elements_d;
-  logic                    fill_index_d;
+  logic          [ CountW-1:0]          count_d;
+  logic          [Entries-1:0]          complete_d;
+  tx_desc_info_t [Entries-1:0]          info_d;
+  tx_wave_t      [Entries-1:0]          wave_d;
+  element_t      [Entries-1:0][NCH-1:0] elements_d;
+  logic                                 fill_index_d;
 
-  logic free_head;
-  logic fill_freed;
-  logic [CountW-1:0] count_left;
-  logic head_valid_d;
+  logic                                 free_head;
+  logic                                 fill_freed;
+  logic          [ CountW-1:0]          count_left;
+  logic                                 head_valid_d;
 
   assign slot = '{frame: slot_frame_i, event_no: slot_event_i};
-  assign free_head = slot_i && count_q != '0 &&
-                     info_q[0].frame == slot_frame_i && info_q[0].event_no == slot_event_i;
+  assign free_head = slot_i && count_q != '0 && slot == {info_q[0].frame, info_q[0].event_no};
   assign slot_at_fetch = slot_i && slot == fetch_q;
   assign count_left = count_q - CountW'(free_head);
 
@@ -253,12 +252,12 @@ module nbf_tx_fetch
   end
 
   // Checks
-  logic            check_done;
-  tx_desc_status_e check_status;
-  logic [ TxSpanW-1:0] check_span;
+  logic                          check_done;
+  tx_desc_status_e               check_status;
+  logic            [TxSpanW-1:0] check_span;
   // Tag and event index stay with the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_header_t      check_header;
+  tx_header_t                    check_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nbf_tx_check #(
@@ -358,13 +357,12 @@ module nbf_tx_fetch
     end
   end
 
-  // Head is ready and belongs to the next slot
-  // Next slot and the one after it, so the match of the head entry is
-  // compared from flops ahead of the slot
-  position_t            after_slot_q;
-  position_t            first_after;
-  logic                 head_next;
-  logic [Entries-1:0] entry_after;
+  // Next slot and the one after it
+  // Both are held so the head entry is compared from flops ahead of the slot
+  position_t               after_slot_q;
+  position_t               first_after;
+  logic                    head_next;
+  logic      [Entries-1:0] entry_after;
 
   assign first_after = (last_event == '0) ? '{frame: 1, event_no: 0} : '{frame: 0, event_no: 1};
 
@@ -389,8 +387,8 @@ module nbf_tx_fetch
                                 info_q[entry].event_no == after_slot_q.event_no;
   end
 
-  // A new entry is never complete, so only the two held entries can become a
-  // valid head
+  // Head is ready and belongs to the next slot
+  // A new entry is never complete, so only the held entries need a match
   always_comb begin
     logic head_matches;
     if (free_head) begin
@@ -434,8 +432,8 @@ module nbf_tx_fetch
   end
 
   // AXI rules we drive
-  `NBF_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
-              m_axi_araddr_o))
+  `NBF_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                      (m_axi_araddr_o))
   `NBF_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[7:0] == '0)
   `NBF_ASSERT(OneBurst, issue |-> !arvalid_q && !outstanding_q)
   `NBF_ASSERT(NoArWhileOutstanding, ar_done |-> !outstanding_q)
@@ -445,22 +443,25 @@ module nbf_tx_fetch
 
   // Buffer
   `NBF_ASSERT(AtMostTwo, count_q <= CountW'(Entries))
-  `NBF_ASSERT(FillIsYoungest, attached_q |-> count_q != '0 && CountW'(fill_index_q) == count_q - 1'b1)
+  `NBF_ASSERT(FillIsYoungest,
+              attached_q |-> count_q != '0 && CountW'(fill_index_q) == count_q - 1'b1)
   `NBF_ASSERT(FinishHasEntry, finish_q |-> CountW'(fill_index_q) < count_q)
   `NBF_ASSERT(FinishMatchesCheck, finish_q |-> check_done)
   `NBF_ASSERT(CompleteHeld, complete_q[1] |-> count_q == CountW'(Entries))
-  `NBF_ASSERT(AttachedOutstanding, own_beat |-> beat_q <= TxBeatW'(TxDescWords))
+  `NBF_ASSERT(BeatCountBound, own_beat |-> beat_q <= TxBeatW'(TxDescWords))
 
   // Head
   `NBF_ASSERT(HeadValidComplete, head_valid_o |-> count_q != '0 && complete_q[0])
-  `NBF_ASSERT(HeadValidNextSlot, head_valid_o |-> info_q[0].frame == next_slot_q.frame &&
-              info_q[0].event_no == next_slot_q.event_no)
-  `NBF_ASSERT(HeadStable, head_valid_o && !slot_i && !frame_start_i && !flush_i |=> head_valid_o &&
-              $stable(head_o) && $stable(head_elements_o) && $stable(head_wave_o))
+  `NBF_ASSERT(
+      HeadValidNextSlot,
+      head_valid_o |-> info_q[0].frame == next_slot_q.frame && info_q[0].event_no == next_slot_q.event_no)
+  `NBF_ASSERT(HeadStable,
+              head_valid_o && !slot_i && !frame_start_i && !flush_i |=> head_valid_o && $stable
+              (head_o) && $stable(head_elements_o) && $stable(head_wave_o))
 
   // Slots meet the head entry, or the fetch position when the buffer is empty
-  `NBF_ASSERT(SlotKnown, slot_i && active_q && !frame_start_i |-> (count_q != '0) ? free_head :
-              slot_at_fetch)
+  `NBF_ASSERT(SlotKnown,
+              slot_i && active_q && !frame_start_i |-> (count_q != '0) ? free_head : slot_at_fetch)
   `NBF_ASSERT(NoSlotAtFrameStart, frame_start_i |-> !slot_i)
   `NBF_ASSERT(SlotInOrder, slot_i |-> slot == next_slot_q)
   `NBF_ASSERT(AfterFollowsNext, active_q |-> after_slot_q == successor(next_slot_q, last_event_q))
@@ -468,10 +469,11 @@ module nbf_tx_fetch
   // A slot begun in the cycle a burst could be issued keeps its descriptor
   // from being fetched, and otherwise the burst goes out in the next cycle
   `NBF_ASSERT(NoFetchOfBegunSlot, slot_at_fetch |-> !issue)
-  `NBF_ASSERT(IssuePrompt, active_q && count_q < CountW'(Entries) && !arvalid_q && !outstanding_q &&
-              !slot_i && !frame_start_i && !flush_i |=> m_axi_arvalid_o)
-  `NBF_ASSERT(EntryFreedAtSlot, free_head && !frame_start_i && !flush_i |=>
-              count_q == $past(count_q) - 1'b1 + CountW'($past(issue)))
+  `NBF_ASSERT(
+      IssuePrompt,
+      active_q && count_q < CountW'(Entries) && !arvalid_q && !outstanding_q && !slot_i && !frame_start_i && !flush_i |=> m_axi_arvalid_o)
+  `NBF_ASSERT(EntryFreedAtSlot, free_head && !frame_start_i && !flush_i |=> count_q == $past
+                                (count_q) - 1'b1 + CountW'($past(issue)))
 
   // A frame start in the cycle of a flush wins, so the new frame is fetched
   `NBF_ASSERT(FrameStartWins, frame_start_i && flush_i |=> active_q)
