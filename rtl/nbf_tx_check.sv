@@ -13,7 +13,7 @@ module nbf_tx_check
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings of the running frame, of which we check against a few
+    // Only the rule settings of the frame are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input tx_frame_t frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,10 +30,10 @@ module nbf_tx_check
     input logic                  beat_last_i,
 
     // Outcome, one cycle after the rlast beat
-    output logic                           done_o,
-    output tx_desc_status_e                status_o,
-    output logic            [ TxSpanW-1:0] span_o,
-    output tx_header_t                     header_o
+    output logic                          done_o,
+    output tx_desc_status_e               status_o,
+    output logic            [TxSpanW-1:0] span_o,
+    output tx_header_t                    header_o
 );
 
   `include "nbf_assert.svh"
@@ -85,8 +85,8 @@ module nbf_tx_check
   assign dead_time = (frame_i.dead_time == '0) ? TxDeadW'(1) : frame_i.dead_time;
 
   // Header
-  tx_header_t          header_q;
-  logic [TxEventW-1:0] event_q;
+  tx_header_t                header_q;
+  logic       [TxEventW-1:0] event_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -98,31 +98,48 @@ module nbf_tx_check
   end
 
   // CRC of words 0 to 20
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
+  // The word is registered before the CRC, because the XOR tree of a whole
+  // word does not fit behind the input budget of the read data port
+  logic [TxAxiDataW-1:0] crc_word_q;
+  logic                  crc_step_q;
+  logic [          31:0] crc_field_q;
+  logic [          31:0] crc_q;
+  logic [          31:0] crc_next;
+
+  always_ff @(posedge clk_i) begin
+    if (in_crc) begin
+      crc_word_q <= beat_data_i;
+    end
+    if (is_crc) begin
+      crc_field_q <= beat_data_i[31:0];
+    end
+  end
 
   nbf_crc32 u_crc (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .crc_i (crc_q),
-      .data_i(beat_data_i),
+      .data_i(crc_word_q),
       .crc_o (crc_next)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      crc_step_q <= 1'b0;
       crc_q <= '1;
-    end else if (start_i) begin
-      crc_q <= '1;
-    end else if (in_crc) begin
-      crc_q <= crc_next;
+    end else begin
+      crc_step_q <= in_crc;
+      if (start_i) begin
+        crc_q <= '1;
+      end else if (crc_step_q) begin
+        crc_q <= crc_next;
+      end
     end
   end
 
   // Flags collected beat by beat
   logic axi_error_q;
   logic framing_q;
-  logic crc_bad_q;
   logic reserved_q;
   logic last_q;
   logic reserved_beat;
@@ -143,24 +160,19 @@ module nbf_tx_check
     if (!rst_ni) begin
       axi_error_q <= 1'b0;
       framing_q <= 1'b0;
-      crc_bad_q <= 1'b0;
       reserved_q <= 1'b0;
       last_q <= 1'b0;
     end else begin
       last_q <= beat_i && beat_last_i;
       if (start_i) begin
         axi_error_q <= 1'b0;
-        framing_q <= 1'b0;
-        crc_bad_q <= 1'b0;
-        reserved_q <= 1'b0;
+        framing_q   <= 1'b0;
+        reserved_q  <= 1'b0;
       end else if (beat_i) begin
         axi_error_q <= axi_error_q | beat_error_i;
         if (beat_last_i != (beat_index_i == TxBeatW'(TxCrcWord)) &&
             beat_index_i <= TxBeatW'(TxCrcWord)) begin
           framing_q <= 1'b1;
-        end
-        if (is_crc) begin
-          crc_bad_q <= ~crc_q != beat_data_i[31:0];
         end
         reserved_q <= reserved_q | reserved_beat;
       end
@@ -194,7 +206,7 @@ module nbf_tx_check
     logic keep_running;
     logic first_wins;
     keep_running = delay_max_q >= pair_max_q[0] && delay_max_q >= pair_max_q[1];
-    first_wins = pair_max_q[0] >= pair_max_q[1];
+    first_wins   = pair_max_q[0] >= pair_max_q[1];
     if (keep_running) begin
       delay_max_d = delay_max_q;
     end else if (first_wins) begin
@@ -253,9 +265,12 @@ module nbf_tx_check
   always_comb begin
     walk_next = walk_q;
     for (int step = 0; step < StepsPerCycle; step++) begin
-      walk_next = walk_step(walk_next, steps_q[step],
-                            TxStepCntW'(walk_count_q) * TxStepCntW'(StepsPerCycle) +
-                            TxStepCntW'(step) < header_q.steps, dead_time);
+      walk_next = walk_step(
+        walk_next,
+        steps_q[step],
+        TxStepCntW'(walk_count_q) * TxStepCntW'(StepsPerCycle) + TxStepCntW'(step) < header_q.steps,
+        dead_time
+      );
     end
   end
 
@@ -317,8 +332,12 @@ module nbf_tx_check
   // Outcome
   logic span_bad;
   logic rules_bad;
+  logic crc_bad;
 
-  assign span_bad = margin_q[MarginW-1] || MarginW'(delay_max_q) > margin_q;
+  // Word 20 went into the CRC by the rlast cycle at the latest
+  assign crc_bad   = ~crc_q != crc_field_q;
+
+  assign span_bad  = margin_q[MarginW-1] || MarginW'(delay_max_q) > margin_q;
   assign rules_bad = header_bad_q || wave_bad_q || reserved_q || span_bad;
 
   always_comb begin
@@ -326,7 +345,7 @@ module nbf_tx_check
       status_o = DescAxi;
     end else if (framing_q) begin
       status_o = DescFormat;
-    end else if (crc_bad_q) begin
+    end else if (crc_bad) begin
       status_o = DescCrc;
     end else if (rules_bad) begin
       status_o = DescFormat;
@@ -335,14 +354,16 @@ module nbf_tx_check
     end
   end
 
-  assign done_o = last_q;
+  assign done_o   = last_q;
   assign header_o = header_q;
-  assign span_o = span_base_q + TxSpanW'(delay_max_q);
+  assign span_o   = span_base_q + TxSpanW'(delay_max_q);
 
   // A good descriptor has had every partial result in place
-  `NBF_ASSERT(WalkDoneAtGood, done_o && status_o == DescGood |-> !walk_run_q &&
-              walk_count_q == WalkCountW'(WalkCycles))
+  `NBF_ASSERT(
+      WalkDoneAtGood,
+      done_o && status_o == DescGood |-> !walk_run_q && walk_count_q == WalkCountW'(WalkCycles))
   `NBF_ASSERT(NoBeatAtStart, start_i |-> !beat_i)
+  `NBF_ASSERT(CrcSettled, done_o && !framing_q |-> !crc_step_q)
   `NBF_ASSERT(WaveBeforeWalk, is_wave |-> !walk_run_q)
   `NBF_ASSERT(BeatIndexInRange, beat_i |-> beat_index_i <= TxBeatW'(TxDescWords))
   `NBF_ASSERT_KNOWN(StatusKnown, done_o ? status_o : DescGood)

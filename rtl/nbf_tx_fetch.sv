@@ -14,12 +14,12 @@ module nbf_tx_fetch
     input logic rst_ni,
 
     // Running frame and slots
-    input logic                frame_start_i,
-    input logic                flush_i,
-    input logic                slot_i,
-    input logic [TxFrameW-1:0] slot_frame_i,
-    input logic [TxEventW-1:0] slot_event_i,
-    input tx_frame_t           frame_i,
+    input logic                     frame_start_i,
+    input logic                     flush_i,
+    input logic                     slot_i,
+    input logic      [TxFrameW-1:0] slot_frame_i,
+    input logic      [TxEventW-1:0] slot_event_i,
+    input tx_frame_t                frame_i,
 
     // AXI4 read master
     output logic [TxAxiAddrW-1:0] m_axi_araddr_o,
@@ -40,11 +40,11 @@ module nbf_tx_fetch
     output logic                  m_axi_rready_o,
 
     // Head entry
-    output logic                          head_valid_o,
-    output tx_desc_info_t                 head_o,
-    output tx_element_t   [NCH-1:0]       head_elements_o,
-    output tx_wave_t                      head_wave_o,
-    output logic                          busy_o
+    output logic                    head_valid_o,
+    output tx_desc_info_t           head_o,
+    output tx_element_t   [NCH-1:0] head_elements_o,
+    output tx_wave_t                head_wave_o,
+    output logic                    busy_o
 );
 
   `include "nbf_assert.svh"
@@ -72,9 +72,26 @@ module nbf_tx_fetch
   } position_t;
 
   // Frame settings
+  // The last event and frame are registered, which is early enough because
+  // nothing is issued in the cycle of a frame start
   logic [TxEventW-1:0] last_event;
+  logic [TxEventW-1:0] last_event_q;
+  logic [TxFrameW-1:0] last_frame_q;
+  logic                forever_q;
 
   assign last_event = (frame_i.events == '0) ? '0 : frame_i.events - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_event_q <= '0;
+      last_frame_q <= '0;
+      forever_q <= 1'b0;
+    end else begin
+      last_event_q <= last_event;
+      last_frame_q <= frame_i.repeats - 1'b1;
+      forever_q <= frame_i.repeats == '0;
+    end
+  end
 
   function automatic position_t successor(position_t position, logic [TxEventW-1:0] last);
     position_t next;
@@ -89,17 +106,17 @@ module nbf_tx_fetch
   endfunction
 
   // Bus state
-  logic             arvalid_q;
-  logic [BaseW-1:0] araddr_q;
-  logic             outstanding_q;
-  logic             attached_q;
-  logic             finish_q;
+  logic               arvalid_q;
+  logic [  BaseW-1:0] araddr_q;
+  logic               outstanding_q;
+  logic               attached_q;
+  logic               finish_q;
   logic [TxBeatW-1:0] beat_q;
 
-  logic beat;
-  logic own_beat;
-  logic own_last;
-  logic ar_done;
+  logic               beat;
+  logic               own_beat;
+  logic               own_last;
+  logic               ar_done;
 
   assign beat = m_axi_rvalid_i && m_axi_rready_o;
   assign ar_done = m_axi_arvalid_o && m_axi_arready_i;
@@ -107,40 +124,39 @@ module nbf_tx_fetch
   assign own_last = own_beat && m_axi_rlast_i;
 
   // Fetch position
-  logic             active_q;
-  position_t        fetch_q;
-  logic [BaseW-1:0] fetch_addr_q;
-  position_t        next_slot_q;
-  position_t        slot;
+  logic                                 active_q;
+  position_t                            fetch_q;
+  logic          [  BaseW-1:0]          fetch_addr_q;
+  position_t                            next_slot_q;
+  position_t                            slot;
 
-  logic             slot_at_fetch;
-  logic             issue;
-  logic             advance;
-  logic             frame_last;
+  logic                                 slot_at_fetch;
+  logic                                 issue;
+  logic                                 advance;
+  logic                                 frame_last;
 
   // Buffer
-  logic      [CountW-1:0] count_q;
-  logic      [Entries-1:0] complete_q;
-  logic                    fill_index_q;
-  tx_desc_info_t [Entries-1:0] info_q;
-  tx_wave_t [Entries-1:0] wave_q;
-  element_t [Entries-1:0][NCH-1:0] elements_q;
+  logic          [ CountW-1:0]          count_q;
+  logic          [Entries-1:0]          complete_q;
+  logic                                 fill_index_q;
+  tx_desc_info_t [Entries-1:0]          info_q;
+  tx_wave_t      [Entries-1:0]          wave_q;
+  element_t      [Entries-1:0][NCH-1:0] elements_q;
 
-  logic      [CountW-1:0] count_d;
-  logic      [Entries-1:0] complete_d;
-  tx_desc_info_t [Entries-1:0] info_d;
-  tx_wave_t [Entries-1:0] wave_d;
-  element_t [Entries-1:0][NCH-1:0] elements_d;
-  logic                    fill_index_d;
+  logic          [ CountW-1:0]          count_d;
+  logic          [Entries-1:0]          complete_d;
+  tx_desc_info_t [Entries-1:0]          info_d;
+  tx_wave_t      [Entries-1:0]          wave_d;
+  element_t      [Entries-1:0][NCH-1:0] elements_d;
+  logic                                 fill_index_d;
 
-  logic free_head;
-  logic fill_freed;
-  logic [CountW-1:0] count_left;
-  logic head_valid_d;
+  logic                                 free_head;
+  logic                                 fill_freed;
+  logic          [ CountW-1:0]          count_left;
+  logic                                 head_valid_d;
 
   assign slot = '{frame: slot_frame_i, event_no: slot_event_i};
-  assign free_head = slot_i && count_q != '0 &&
-                     info_q[0].frame == slot_frame_i && info_q[0].event_no == slot_event_i;
+  assign free_head = slot_i && count_q != '0 && slot == {info_q[0].frame, info_q[0].event_no};
   assign slot_at_fetch = slot_i && slot == fetch_q;
   assign count_left = count_q - CountW'(free_head);
 
@@ -151,8 +167,8 @@ module nbf_tx_fetch
   assign issue = active_q && !frame_start_i && !flush_i && !slot_at_fetch &&
                  count_q < CountW'(Entries) && !arvalid_q && !outstanding_q;
   assign advance = active_q && !frame_start_i && !flush_i && (issue || slot_at_fetch);
-  assign frame_last = fetch_q.event_no == last_event && frame_i.repeats != '0 &&
-                      fetch_q.frame + 1'b1 == frame_i.repeats;
+  assign frame_last = fetch_q.event_no == last_event_q && !forever_q &&
+                      fetch_q.frame == last_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,8 +184,8 @@ module nbf_tx_fetch
         active_q <= 1'b0;
       end
       if (advance) begin
-        fetch_q <= successor(fetch_q, last_event);
-        if (fetch_q.event_no == last_event) begin
+        fetch_q <= successor(fetch_q, last_event_q);
+        if (fetch_q.event_no == last_event_q) begin
           fetch_addr_q <= frame_i.base;
         end else begin
           fetch_addr_q <= fetch_addr_q + frame_i.stride;
@@ -236,12 +252,12 @@ module nbf_tx_fetch
   end
 
   // Checks
-  logic            check_done;
-  tx_desc_status_e check_status;
-  logic [ TxSpanW-1:0] check_span;
+  logic                          check_done;
+  tx_desc_status_e               check_status;
+  logic            [TxSpanW-1:0] check_span;
   // Tag and event index stay with the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_header_t      check_header;
+  tx_header_t                    check_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nbf_tx_check #(
@@ -341,18 +357,48 @@ module nbf_tx_fetch
     end
   end
 
-  // Head is ready and belongs to the next slot
-  position_t next_slot_d;
+  // Next slot and the one after it
+  // Both are held so the head entry is compared from flops ahead of the slot
+  position_t               after_slot_q;
+  position_t               first_after;
+  logic                    head_next;
+  logic      [Entries-1:0] entry_after;
 
-  always_comb begin
-    next_slot_d = next_slot_q;
-    if (frame_start_i) begin
-      next_slot_d = '0;
+  assign first_after = (last_event == '0) ? '{frame: 1, event_no: 0} : '{frame: 0, event_no: 1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_slot_q  <= '0;
+      after_slot_q <= '0;
+    end else if (frame_start_i) begin
+      next_slot_q  <= '0;
+      after_slot_q <= first_after;
     end else if (slot_i) begin
-      next_slot_d = successor(slot, last_event);
+      next_slot_q  <= after_slot_q;
+      after_slot_q <= successor(after_slot_q, last_event_q);
     end
-    head_valid_d = count_d != '0 && complete_d[0] && info_d[0].frame == next_slot_d.frame &&
-                   info_d[0].event_no == next_slot_d.event_no;
+  end
+
+  assign head_next = info_q[0].frame == next_slot_q.frame &&
+                     info_q[0].event_no == next_slot_q.event_no;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_match
+    assign entry_after[entry] = info_q[entry].frame == after_slot_q.frame &&
+                                info_q[entry].event_no == after_slot_q.event_no;
+  end
+
+  // Head is ready and belongs to the next slot
+  // A new entry is never complete, so only the held entries need a match
+  always_comb begin
+    logic head_matches;
+    if (free_head) begin
+      head_matches = entry_after[1];
+    end else if (slot_i) begin
+      head_matches = entry_after[0];
+    end else begin
+      head_matches = head_next;
+    end
+    head_valid_d = count_d != '0 && complete_d[0] && head_matches;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,11 +406,9 @@ module nbf_tx_fetch
       count_q <= '0;
       complete_q <= '0;
       info_q <= '0;
-      next_slot_q <= '0;
       head_valid_o <= 1'b0;
     end else begin
       count_q <= count_d;
-      next_slot_q <= next_slot_d;
       complete_q <= complete_d;
       info_q <= info_d;
       head_valid_o <= head_valid_d;
@@ -388,8 +432,8 @@ module nbf_tx_fetch
   end
 
   // AXI rules we drive
-  `NBF_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
-              m_axi_araddr_o))
+  `NBF_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                      (m_axi_araddr_o))
   `NBF_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[7:0] == '0)
   `NBF_ASSERT(OneBurst, issue |-> !arvalid_q && !outstanding_q)
   `NBF_ASSERT(NoArWhileOutstanding, ar_done |-> !outstanding_q)
@@ -399,31 +443,37 @@ module nbf_tx_fetch
 
   // Buffer
   `NBF_ASSERT(AtMostTwo, count_q <= CountW'(Entries))
-  `NBF_ASSERT(FillIsYoungest, attached_q |-> count_q != '0 && CountW'(fill_index_q) == count_q - 1'b1)
+  `NBF_ASSERT(FillIsYoungest,
+              attached_q |-> count_q != '0 && CountW'(fill_index_q) == count_q - 1'b1)
   `NBF_ASSERT(FinishHasEntry, finish_q |-> CountW'(fill_index_q) < count_q)
   `NBF_ASSERT(FinishMatchesCheck, finish_q |-> check_done)
   `NBF_ASSERT(CompleteHeld, complete_q[1] |-> count_q == CountW'(Entries))
-  `NBF_ASSERT(AttachedOutstanding, own_beat |-> beat_q <= TxBeatW'(TxDescWords))
+  `NBF_ASSERT(BeatCountBound, own_beat |-> beat_q <= TxBeatW'(TxDescWords))
 
   // Head
   `NBF_ASSERT(HeadValidComplete, head_valid_o |-> count_q != '0 && complete_q[0])
-  `NBF_ASSERT(HeadValidNextSlot, head_valid_o |-> info_q[0].frame == next_slot_q.frame &&
-              info_q[0].event_no == next_slot_q.event_no)
-  `NBF_ASSERT(HeadStable, head_valid_o && !slot_i && !frame_start_i && !flush_i |=> head_valid_o &&
-              $stable(head_o) && $stable(head_elements_o) && $stable(head_wave_o))
+  `NBF_ASSERT(
+      HeadValidNextSlot,
+      head_valid_o |-> info_q[0].frame == next_slot_q.frame && info_q[0].event_no == next_slot_q.event_no)
+  `NBF_ASSERT(HeadStable,
+              head_valid_o && !slot_i && !frame_start_i && !flush_i |=> head_valid_o && $stable
+              (head_o) && $stable(head_elements_o) && $stable(head_wave_o))
 
   // Slots meet the head entry, or the fetch position when the buffer is empty
-  `NBF_ASSERT(SlotKnown, slot_i && active_q && !frame_start_i |-> (count_q != '0) ? free_head :
-              slot_at_fetch)
+  `NBF_ASSERT(SlotKnown,
+              slot_i && active_q && !frame_start_i |-> (count_q != '0) ? free_head : slot_at_fetch)
   `NBF_ASSERT(NoSlotAtFrameStart, frame_start_i |-> !slot_i)
+  `NBF_ASSERT(SlotInOrder, slot_i |-> slot == next_slot_q)
+  `NBF_ASSERT(AfterFollowsNext, active_q |-> after_slot_q == successor(next_slot_q, last_event_q))
 
   // A slot begun in the cycle a burst could be issued keeps its descriptor
   // from being fetched, and otherwise the burst goes out in the next cycle
   `NBF_ASSERT(NoFetchOfBegunSlot, slot_at_fetch |-> !issue)
-  `NBF_ASSERT(IssuePrompt, active_q && count_q < CountW'(Entries) && !arvalid_q && !outstanding_q &&
-              !slot_i && !frame_start_i && !flush_i |=> m_axi_arvalid_o)
-  `NBF_ASSERT(EntryFreedAtSlot, free_head && !frame_start_i && !flush_i |=>
-              count_q == $past(count_q) - 1'b1 + CountW'($past(issue)))
+  `NBF_ASSERT(
+      IssuePrompt,
+      active_q && count_q < CountW'(Entries) && !arvalid_q && !outstanding_q && !slot_i && !frame_start_i && !flush_i |=> m_axi_arvalid_o)
+  `NBF_ASSERT(EntryFreedAtSlot, free_head && !frame_start_i && !flush_i |=> count_q == $past
+                                (count_q) - 1'b1 + CountW'($past(issue)))
 
   // A frame start in the cycle of a flush wins, so the new frame is fetched
   `NBF_ASSERT(FrameStartWins, frame_start_i && flush_i |=> active_q)
