@@ -25,6 +25,7 @@ for cfg in "${cfgs[@]}"; do
   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps \
     -f "$rtl_f" -f dv/txtb/tb.f --top-module nbf_txtb -DNBF_TXTB_NCH="${sizes[$cfg]}" \
+    ${NBF_TX_VFLAGS:-} \
     -Mdir "$out/$cfg" -o Vnbf_txtb >"$out/$cfg/build.log" 2>&1 ||
     { tail -40 "$out/$cfg/build.log"; echo "run_tx: Verilator failed for $cfg"; exit 1; }
   make -C "$out/$cfg" -f Vnbf_txtb.mk -j "$build_jobs" OPT_FAST=-O1 OPT_GLOBAL=-O1 \
@@ -44,6 +45,9 @@ run_one() {
     esac
   done
   local log="$out/logs/${name}_${seed}_${cfg}.log"
+  if [[ -n ${COVERAGE_DIR:-} ]]; then
+    args+=("+verilator+coverage+file+$COVERAGE_DIR/${cfg}_${name}_${seed}.dat")
+  fi
   local start=$SECONDS rc=0
   (cd "$out/logs" && timeout "$limit" "../$cfg/Vnbf_txtb" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$log" 2>&1 || rc=$?

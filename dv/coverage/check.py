@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point figures of a merged Verilator coverage file."""
 
+import argparse
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -58,19 +59,25 @@ def relative(name):
 
 
 def main():
-    if len(sys.argv) != 3:
-        raise Failure("usage: check.py <merged.dat> <exclusions.txt>")
-    points = read_points(sys.argv[1])
-    exclusions, waivers = read_exclusions(sys.argv[2])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("merged")
+    parser.add_argument("exclusions")
+    parser.add_argument("--files", default="rtl/", help="measured sources, a path prefix")
+    parser.add_argument("--cover", default=COVER_FILE, help="file of the cover points")
+    parser.add_argument("--per-file", action="store_true", help="also print each file's figures")
+    args = parser.parse_args()
+    points = read_points(args.merged)
+    exclusions, waivers = read_exclusions(args.exclusions)
+    cover_file = args.cover
 
     # RTL points, summed over instances
     merged = defaultdict(int)
     for p in points:
-        if p.get("t") in ("line", "branch") and relative(p.get("f", "")).startswith("rtl/"):
+        if p.get("t") in ("line", "branch") and relative(p.get("f", "")).startswith(args.files):
             key = (relative(p["f"]), int(p["l"]), p.get("n", ""), p["t"], p.get("o", ""))
             merged[key] += p["count"]
     if not merged:
-        raise Failure("no line or branch points of rtl/ in the data")
+        raise Failure(f"no line or branch points of {args.files} in the data")
 
     sources = {}
     kept = {}
@@ -103,6 +110,16 @@ def main():
         print(f"{kind:6} coverage: {share:5.1f} % ({hit} of {total}), target {TARGET:.0f} %, {verdict}")
         failed |= share < TARGET
 
+    if args.per_file:
+        print("by file:")
+        for name in sorted({k[0] for k in kept}):
+            shares = []
+            for kind in ("line", "branch"):
+                keys = [k for k in kept if k[0] == name and k[3] == kind]
+                hit = sum(1 for k in keys if kept[k] > 0)
+                shares.append(f"{kind} {hit}/{len(keys)}")
+            print(f"  {name}: {', '.join(shares)}")
+
     # Uncovered areas, largest first
     by_file = defaultdict(list)
     for key, count in kept.items():
@@ -117,10 +134,10 @@ def main():
     # Cover points of the test plan
     covers = defaultdict(int)
     for p in points:
-        if p.get("t") == "user" and p.get("f", "").endswith(COVER_FILE):
+        if p.get("t") == "user" and p.get("f", "").endswith(cover_file):
             covers[p.get("o", "")] += p["count"]
     if not covers:
-        raise Failure(f"no cover points of {COVER_FILE} in the data")
+        raise Failure(f"no cover points of {cover_file} in the data")
     for name in waivers:
         if name not in covers:
             raise Failure(f"waiver names an unknown cover point: {name}")
