@@ -78,6 +78,8 @@ module nbf_tx_seq_fv
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .abort_i        (abort_i),
+      .sample_i       (sample_i),
+      .sync_i         (sync_i),
       .inhibit_i      (inhibit_i),
       .head_valid_i   (head_valid_i),
       .head_i         (head_i),

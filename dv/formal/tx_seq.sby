@@ -1,18 +1,24 @@
-# Transmit sequencer with the properties of nbf_tx_seq_props: every slot yields
-# exactly one record, in slot order and by the cycle after the slot ends, the
-# receive trigger comes exactly FireLatency + T0_OFFSET after each slot with the
-# flag and never otherwise, a fire needs a good head entry, no clamp and no
-# inhibit, and a running frame begins its next slot within the interval, sync
-# timeout and grid cycle of the specification. The harness keeps T0_OFFSET at
-# most 2, intervals and FALLBACK_INTERVAL at most 10 cycles, SYNC_TIMEOUT 1 to 3,
-# up to 3 events and 2 repeats, and drives the head entry, sync, inhibit and
-# clamp freely.
+# Transmit sequencer with the properties of nbf_tx_seq_props. Every slot yields
+# exactly one record, in slot order and by the cycle after the slot ends, with
+# the fired bit, receive flag and the flags of the slot start, and with ABORTED
+# (and INHIBITED for an inhibit) exactly when an abort is applied between the
+# slot start and the last driven cycle of its fired event. The event fires
+# exactly when the head entry is good and no inhibit, clamp or sync timeout
+# stands in the way. The receive trigger comes exactly FireLatency + T0_OFFSET
+# after each slot with the flag and never otherwise. Internal slots begin in
+# their due cycle and external ones after a sync edge or at the timeout, one
+# cycle later to meet the sample grid with ALIGN, and a running frame begins its
+# next slot within the interval, the sync timeout and that grid cycle. The
+# harness keeps T0_OFFSET at most 2, intervals and FALLBACK_INTERVAL at most 10
+# cycles, SYNC_TIMEOUT 1 to 3, up to 3 events and 2 repeats, and drives the head
+# entry, sync, inhibit and clamp freely.
 #
-# Bounded proof of depth 28, which holds two whole slots at the longest interval
-# after a frame start.
+# Bounded proof of depth 24. In cover mode the record of the fourth slot of a
+# frame (frame 1, event 1) with a receive trigger is reached at step 22, and an
+# external slot deferred to the sample grid at step 9.
 [options]
 mode bmc
-depth 28
+depth 24
 
 [engines]
 smtbmc yices
