@@ -4,6 +4,7 @@ module nbf_line_commit_fv
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       rst_pre_ni,
     input logic                       enable_i,
     input logic                       commit_i,
     input logic                       stop_i,
@@ -14,6 +15,7 @@ module nbf_line_commit_fv
     input logic                       phase_i,
     input logic          [ WidxW-1:0] period_i,
     input logic                       trig_i,
+    input logic                       trig_skip_i,
     input logic                       tf_busy_i,
     input logic                       tf_hdr_seen_i,
     input logic          [WordsW-1:0] tf_remaining_i,
@@ -54,7 +56,7 @@ module nbf_line_commit_fv
       .NBEAM(2)
   ) u_line_ctrl (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_pre_ni),
       .enable_i         (enable_i),
       .commit_i         (commit_i),
       .stop_i           (stop_i),
@@ -65,6 +67,7 @@ module nbf_line_commit_fv
       .phase_i          (phase_i),
       .period_i         (period_i),
       .trig_i           (trig_i),
+      .trig_skip_i      (trig_skip_i),
       .tf_busy_i        (tf_busy_i),
       .tf_hdr_seen_i    (tf_hdr_seen_i),
       .tf_remaining_i   (tf_remaining_i),
@@ -101,6 +104,10 @@ module nbf_line_commit_fv
   logic started_q = 1'b0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the checks below start
+  always_comb assume (rst_ni == u_line_ctrl.rst_n);
 
   always_comb begin
     if (!started_q) begin
