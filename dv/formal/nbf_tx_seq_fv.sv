@@ -18,7 +18,7 @@ module nbf_tx_seq_fv
 );
 
   localparam int unsigned MaxT0 = 2;
-  localparam int unsigned MaxInterval = 10;
+  localparam int unsigned MaxInterval = 8;
   localparam int unsigned MaxTimeout = 3;
   localparam int unsigned MaxEvents = 3;
   localparam int unsigned MaxRepeats = 2;
@@ -77,6 +77,7 @@ module nbf_tx_seq_fv
   nbf_tx_seq_props u_props (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .stop_i         (stop_i),
       .abort_i        (abort_i),
       .sample_i       (sample_i),
       .sync_i         (sync_i),

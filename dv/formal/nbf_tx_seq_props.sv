@@ -12,6 +12,7 @@ module nbf_tx_seq_props
 (
     input logic                         clk_i,
     input logic                         rst_ni,
+    input logic                         stop_i,
     input logic                         abort_i,
     input logic                         sample_i,
     input logic                         sync_i,
@@ -145,6 +146,16 @@ module nbf_tx_seq_props
   assign in_window = frame_o.external && !first_q && running && !abort_i && !frame_start_o &&
                      (since_q > gap) && (since_q < timeout);
 
+  // A stop lets the current slot run to its boundary, where the frame ends. A stop
+  // that acts after the due cycle, while an external slot waits for its sync, ends
+  // the frame at once.
+  logic stopping_q;
+  logic stop_early_q;
+  logic abort_q;
+  logic stop_end;
+
+  assign stop_end = stop_early_q && !first_q && !abort_q && running_q && !running;
+
   // Receive trigger owed, and the wait for the next slot
   logic [TrigW-1:0] trig_left_q;
   logic skip_q;
@@ -164,6 +175,9 @@ module nbf_tx_seq_props
       sync_q      <= 1'b0;
       sync_rise_q <= '0;
       inhibit_q      <= 1'b0;
+      stopping_q     <= 1'b0;
+      stop_early_q   <= 1'b0;
+      abort_q        <= 1'b0;
       abort_seen_q   <= '0;
       inhibit_rise_q <= '0;
     end else begin
@@ -205,6 +219,16 @@ module nbf_tx_seq_props
         skip_q      <= !fire_o;
       end else if (trig_left_q != '0) begin
         trig_left_q <= trig_left_q - 1'b1;
+      end
+
+      // Stop
+      abort_q <= abort_i;
+      if (frame_start_o || !running) begin
+        stopping_q   <= 1'b0;
+        stop_early_q <= 1'b0;
+      end else if (stop_i) begin
+        stopping_q   <= 1'b1;
+        stop_early_q <= stop_early_q || (since_q < gap) || slot_o;
       end
 
       // Slot timing
@@ -303,6 +327,8 @@ module nbf_tx_seq_props
       assert (!slot_o || first_q || !frame_o.external || slot_external);
       assert (!slot_o || first_q || slot_aligned);
       assert (sync_starts);
+      assert (!slot_o || !stopping_q);
+      assert (!stop_end || (since_q == gap + 1'b1));
     end
   end
 `else
@@ -349,6 +375,9 @@ module nbf_tx_seq_props
   SlotOnGrid: assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_o && !first_q |-> slot_aligned);
   SyncStartsSlot: assert property (@(posedge clk_i) disable iff (!rst_ni) sync_starts);
+  NoSlotAfterStop: assert property (@(posedge clk_i) disable iff (!rst_ni) slot_o |-> !stopping_q);
+  StopEndsAtBoundary: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_end |-> since_q == gap + 1'b1);
 `endif
 
 endmodule

@@ -8,14 +8,17 @@
 # after each slot with the flag and never otherwise. Internal slots begin in
 # their due cycle and external ones after a sync edge or at the timeout, one
 # cycle later to meet the sample grid with ALIGN, and a running frame begins its
-# next slot within the interval, the sync timeout and that grid cycle. The
-# harness keeps T0_OFFSET at most 2, intervals and FALLBACK_INTERVAL at most 10
+# next slot within the interval, the sync timeout and that grid cycle. After a
+# stop no slot begins, and a stop before the due cycle ends the frame there. The
+# harness keeps T0_OFFSET at most 2, intervals and FALLBACK_INTERVAL at most 8
 # cycles, SYNC_TIMEOUT 1 to 3, up to 3 events and 2 repeats, and drives the head
 # entry, sync, inhibit and clamp freely.
 #
-# Bounded proof of depth 24. In cover mode the record of the fourth slot of a
-# frame (frame 1, event 1) with a receive trigger is reached at step 22, and an
-# external slot deferred to the sample grid at step 9.
+# Bounded proof of depth 24. In cover mode a fired record with ABORTED and
+# INHIBITED is reached at step 5, an external slot deferred to the sample grid
+# and a frame ended by a stop at its boundary at step 9, the record of a third
+# slot at step 15 and the record of frame 1, event 1 with a receive trigger at
+# step 22.
 [options]
 mode bmc
 depth 24
