@@ -108,7 +108,7 @@ formal:
 faults:
 	JOBS=$(JOBS) dv/run_faults.sh $(BUILD)/top dv/tests/fault_campaign.txt
 
-# Line, branch and cover-point coverage over the top-level test list
+# Line, branch and cover-point coverage over the receive and transmit test lists
 .PHONY: coverage
 coverage:
 	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
