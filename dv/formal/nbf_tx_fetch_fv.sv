@@ -121,7 +121,7 @@ module nbf_tx_fetch_fv
       assume (frame_i == frame_q);
     end
     if (slot_i) begin
-      assume (running_q && !frame_start_i && !flush_i);
+      assume (running_q && !frame_start_i);
       assume ({slot_frame_i, slot_event_i} == u_props.next_slot_q);
     end
     assume (!m_axi_rvalid_i || !m_axi_rid_i);

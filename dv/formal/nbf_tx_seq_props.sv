@@ -146,6 +146,15 @@ module nbf_tx_seq_props
   assign in_window = frame_o.external && !first_q && running && !abort_i && !frame_start_o &&
                      (since_q > gap) && (since_q < timeout);
 
+  // Slot order, as the fetch relies on it
+  logic [TxFrameW-1:0] next_frame_q;
+  logic [TxEventW-1:0] next_event_q;
+  logic slot_next;
+  logic slot_in_frame;
+
+  assign slot_next = (slot_frame_o == next_frame_q) && (slot_event_o == next_event_q);
+  assign slot_in_frame = (frame_o.repeats == '0) || (slot_frame_o < frame_o.repeats);
+
   // A stop lets the current slot run to its boundary, where the frame ends. A stop
   // that acts after the due cycle, while an external slot waits for its sync, ends
   // the frame at once.
@@ -177,6 +186,8 @@ module nbf_tx_seq_props
       inhibit_q      <= 1'b0;
       stopping_q     <= 1'b0;
       stop_early_q   <= 1'b0;
+      next_frame_q   <= '0;
+      next_event_q   <= '0;
       abort_q        <= 1'b0;
       abort_seen_q   <= '0;
       inhibit_rise_q <= '0;
@@ -219,6 +230,19 @@ module nbf_tx_seq_props
         skip_q      <= !fire_o;
       end else if (trig_left_q != '0) begin
         trig_left_q <= trig_left_q - 1'b1;
+      end
+
+      // Slot order
+      if (frame_start_o) begin
+        next_frame_q <= '0;
+        next_event_q <= '0;
+      end else if (slot_o) begin
+        if ((slot_event_o + 1'b1 >= frame_o.events)) begin
+          next_frame_q <= slot_frame_o + 1'b1;
+          next_event_q <= '0;
+        end else begin
+          next_event_q <= slot_event_o + 1'b1;
+        end
       end
 
       // Stop
@@ -328,6 +352,7 @@ module nbf_tx_seq_props
       assert (!slot_o || first_q || slot_aligned);
       assert (sync_starts);
       assert (!slot_o || !stopping_q);
+      assert (!slot_o || (slot_next && slot_in_frame && !frame_start_o));
       assert (!stop_end || (since_q == gap + 1'b1));
     end
   end
@@ -375,6 +400,8 @@ module nbf_tx_seq_props
   SlotOnGrid: assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_o && !first_q |-> slot_aligned);
   SyncStartsSlot: assert property (@(posedge clk_i) disable iff (!rst_ni) sync_starts);
+  SlotsInOrder: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_o |-> slot_next && slot_in_frame && !frame_start_o);
   NoSlotAfterStop: assert property (@(posedge clk_i) disable iff (!rst_ni) slot_o |-> !stopping_q);
   StopEndsAtBoundary: assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop_end |-> since_q == gap + 1'b1);
