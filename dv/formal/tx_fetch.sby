@@ -9,7 +9,7 @@
 # is cut out with a free outcome, the AXI slave is free (rlast may come on any
 # beat, beats may come with no burst outstanding), frames have up to 3 events
 # and 2 repeats at base 0 and stride 256, and slots come in order while a frame
-# runs. NCH is 2.
+# runs, also in the cycle of a stop. NCH is 2.
 #
 # Bounded proof of depth 18. In cover mode a frame restart after a slot, a
 # drained burst and then both entries full with a valid head are reached

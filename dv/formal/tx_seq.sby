@@ -8,11 +8,15 @@
 # after each slot with the flag and never otherwise. Internal slots begin in
 # their due cycle and external ones after a sync edge or at the timeout, one
 # cycle later to meet the sample grid with ALIGN, and a running frame begins its
-# next slot within the interval, the sync timeout and that grid cycle. After a
-# stop no slot begins, and a stop before the due cycle ends the frame there. The
+# next slot within the interval, the sync timeout and that grid cycle. Slots
+# come in event order across the repeats and never past the frame's last. After
+# a stop no slot begins, and a stop before the due cycle ends the frame there,
+# which with the slot order is what the fetch proof assumes of its slots. The
 # harness keeps T0_OFFSET at most 2, intervals and FALLBACK_INTERVAL at most 8
-# cycles, SYNC_TIMEOUT 1 to 3, up to 3 events and 2 repeats, and drives the head
-# entry, sync, inhibit and clamp freely.
+# cycles, SYNC_TIMEOUT 1 to 3, up to 3 events and 2 repeats. It drives sync,
+# inhibit and clamp freely, and the head entry too, except that a valid head is
+# the next slot's descriptor and none survives a frame start, as the fetch proof
+# shows.
 #
 # Bounded proof of depth 24. In cover mode a fired record with ABORTED and
 # INHIBITED is reached at step 5, an external slot deferred to the sample grid
