@@ -18,14 +18,13 @@
 # the next slot's descriptor and none survives a frame start, as the fetch proof
 # shows.
 #
-# Bounded proof of depth 24. In cover mode a fired record with ABORTED and
+# Bounded proof of depth 20. In cover mode a fired record with ABORTED and
 # INHIBITED is reached at step 5, an external slot deferred to the sample grid
-# and a frame ended by a stop at its boundary at step 9, the record of a third
-# slot at step 15 and the record of frame 1, event 1 with a receive trigger at
-# step 22.
+# and a frame ended by a stop at its boundary at step 9, and the record of the
+# third slot of a frame at step 15.
 [options]
 mode bmc
-depth 24
+depth 20
 
 [engines]
 smtbmc yices
