@@ -31,6 +31,9 @@ run_one() {
     esac
   done
   local log="$out/logs/${name}_${seed}_${cfg}.log"
+  if [[ -n ${COVERAGE_DIR:-} ]]; then
+    args+=("+verilator+coverage+file+$COVERAGE_DIR/${cfg}_${name}_${seed}.dat")
+  fi
   local start=$SECONDS rc=0
   (cd "$out/logs" && timeout "$limit" "../$cfg/Vnbf_txtb" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}") >"$log" 2>&1 || rc=$?
