@@ -27,7 +27,7 @@ bind nbf_tx_top nbf_tx_cover u_cover (
     .frame_done   (frame_done),
     .go           (u_seq.go),
     .go_missing   (u_seq.go_missing),
-    .go_not_ready (u_seq.go_not_ready),
+    .go_deadline  (u_seq.go_deadline),
     .defer        (u_seq.defer),
     .in_flight    (u_seq.in_flight_q),
     .switch_frame (u_seq.switch_frame),

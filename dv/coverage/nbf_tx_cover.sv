@@ -21,7 +21,7 @@ module nbf_tx_cover
     input logic          frame_done,
     input logic          go,
     input logic          go_missing,
-    input logic          go_not_ready,
+    input logic          go_deadline,
     input logic          defer,
     input logic          in_flight,
     input logic          switch_frame,
@@ -93,10 +93,10 @@ module nbf_tx_cover
   // Slot timing
   C_SlotInternal: cover property (@(posedge clk_i) disable iff (!rst_n) slot && !frame.external);
   C_SlotExternal: cover property (@(posedge clk_i) disable iff (!rst_n)
-      slot && frame.external && !go_missing && !go_not_ready);
+      slot && frame.external && !go_missing && !go_deadline);
   C_SlotAlignDeferred: cover property (@(posedge clk_i) disable iff (!rst_n)
       slot && defer_q);
-  C_SlotFirstNotReady: cover property (@(posedge clk_i) disable iff (!rst_n) slot && go_not_ready);
+  C_SlotFirstDeadline: cover property (@(posedge clk_i) disable iff (!rst_n) slot && go_deadline);
   C_SyncEarly: cover property (@(posedge clk_i) disable iff (!rst_n) sync_early);
 
   // Inhibit and abort against the event in flight and the next slot
