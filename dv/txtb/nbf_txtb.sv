@@ -76,7 +76,7 @@ module nbf_txtb;
     string test;
     int seed;
     nbf_tx_env env;
-    nbf_tx_tests_edges tests;
+    nbf_tx_tests_clamp tests;
     if (!$value$plusargs("TEST=%s", test)) test = "normal_frame";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     nbf_tx_log::test = test;

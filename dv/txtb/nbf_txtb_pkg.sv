@@ -30,4 +30,5 @@ package nbf_txtb_pkg;
   `include "nbf_tx_tests_faults.sv"
   `include "nbf_tx_tests_apb.sv"
   `include "nbf_tx_tests_edges.sv"
+  `include "nbf_tx_tests_clamp.sv"
 endpackage

@@ -119,6 +119,7 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `inhibit_idle` | inhibit with no frame, between events, and across slot starts |
 | `inhibit_mid_event` | inhibit rising from three cycles before a slot to the last cycle of its event, with every pulser cycle after the abort counted |
 | `abort_clamp_busy` | interval 256, `ABORT_CLAMP` 63 and an inhibit late in the event make the next slot `BUSY` |
+| `clamp_ends_at_slot` | interval 256 and `ABORT_CLAMP` 20, with inhibits placed so that the clamp ends two cycles and one cycle before the next slot start (the slot fires) and in its cycle (`BUSY`) |
 | `ctrl_at_slot` | `COMMIT`, `STOP` and `ABORT` acting from two cycles before to two cycles after a slot start, checked against the meeting table |
 | `ctrl_mid_burst` | the same writes while a burst is held half delivered |
 | `reset_midburst` | `rst_ni` with a burst half delivered, a read held over the release that must complete in the first cycle after it, and a clean frame after |
