@@ -630,6 +630,146 @@ where a stripe only grazes the end of a ``VDD!`` rail (0.07 um of overlap),
 and the flow's power check afterwards found every shape of ``VDD`` and
 ``VSS`` connected.
 
+Layout with the reset retiming flop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit ``92a1c88`` gives every unit a retiming flop for its reset
+(``nbf_rst_retime``) and moves the unit's ``rst_ni`` budget to 7.0 ns (see
+Constraints at unit level). Commits ``989685f`` and ``ea00ed3`` change the
+floorplans of the interpolator and the table fetch and nothing else, so the
+units laid out on ``92a1c88`` and on ``ea00ed3`` have the same RTL and
+constraints. The runs below used ``syn/pnr.sh`` with ``NBF_PNR_CORES=2``, at
+most three at once, on the shared machine, whose load average stood between
+18 and 34 on its eight cores during these runs, so every step took two to
+three times as long as in the runs above. Line control, the register file and
+the stream output were not run, because their RTL is changing on another
+branch, and the sample memory had no free slot before the results were
+written down.
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   ingest          2848      0      42520      2.303      2.804     0.426     0.178     0        0  met    92a1c88
+   delay_gen       3271      0      51184      1.693      2.581     0.423     0.176     0        0  met    92a1c88
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Command and commit
+   * - ``ingest``
+     - 2,848 at the end, 42,520 um2
+     - passes. Setup +2.303 ns slow and +2.804 ns fast, hold +0.426 ns slow
+       and +0.178 ns fast, no DRC violation, no unrouted net. The worst
+       setup check is now the recovery of the retiming flop from ``rst_ni``
+       with its 7.0 ns budget (+2.30 ns slow). The worst path through logic
+       has +2.96 ns at the slow corner. About 50 minutes
+     - ``syn/pnr.sh ingest``, ``92a1c88``
+   * - ``delay_gen``
+     - 3,271 at the end, 51,184 um2
+     - passes. Setup +1.693 ns slow and +2.581 ns fast, hold +0.423 ns slow
+       and +0.176 ns fast, no DRC violation, no unrouted net. About 50
+       minutes
+     - ``syn/pnr.sh delay_gen``, ``92a1c88``
+   * - ``sum``
+     - 7,863 after global routing
+     - no result yet. Setup +0.751 ns and hold +0.201 ns at the slow corner
+       after global routing, no overflow. Detailed routing ended its first
+       iteration with 3,685 violations and was in the second when the
+       results were written down (04:05)
+     - ``syn/pnr.sh sum``, ``716e302``
+   * - ``interp``, third run, pins at four tracks
+     - 34,984 after synthesis, 30,806 after clock tree synthesis, 30,919
+       after global routing
+     - no result yet. Setup -0.009 ns (TNS -0.015 ns) and hold +0.201 ns at
+       the slow corner after global routing, no overflow. The run was in the
+       pin access of detailed routing when the results were written down
+       (04:05), after 2 hours 4 minutes
+     - ``syn/pnr.sh interp``, ``ea00ed3``
+   * - ``table_fetch``, third run, macros in rows at the top and bottom edge
+     - 8,728 after synthesis, 13,684 after clock tree synthesis (2,070 hold
+       buffers), 13,832 after global routing
+     - no result yet. Global routing routed every net with no overflow (both
+       earlier runs failed there). Setup -0.205 ns (TNS -0.238 ns) and hold
+       +0.200 ns at the slow corner after global routing. The run was in the
+       pin access of detailed routing when the results were written down
+       (04:05), after 1 hour 27 minutes
+     - ``syn/pnr.sh table_fetch``, ``716e302``
+
+Interpolator
+^^^^^^^^^^^^
+
+Size. Of the 34,984 cells after synthesis (36,178 in the earlier runs),
+10,831 are buffers that abc inserts and the flow removes at placement, so the
+unit places 29,022 cells, of which 983 are tie cells (the reset pin of every
+flop without reset, because the library's flops all have one) and about 1,500
+port buffers. Clock tree synthesis and hold repair (1,593 hold buffers) bring
+it to 30,806. The logic is the two engines, and in a generic mapping (Yosys
+``synth -noabc``, then abc to simple gates) one engine is 9,276 gates, most of
+them the five multipliers of 14 x 14 bits (four taps and the apodization):
+3,810 NAND, 2,169 XOR and 1,490 AND gates. The coefficient select of an engine
+maps to fewer than 800 multiplexers. Written as a select of one of 16 rows of 56
+bits it gave 9,200 gates, the same size, so the 896-bit bus and its 16:1
+selects are not what makes the unit big, and the RTL stays as it was. The
+multipliers also set the critical path, about 9.4 ns at the slow corner from
+``coef_q`` to ``product_q``.
+
+Pins. The unit has 1,606 ports, 896 of them the coefficient bank, on a die of
+1,095 um at ``CORE_UTILIZATION`` 40. At the default spacing of two tracks the
+pin placer had 4,874 slots and put the pins next to the engines: 446
+coefficient pins in 450 um of the left edge and 450 in 400 um of the top edge,
+104 to 119 pins per 100 um, which is every slot, each with an input buffer.
+The die edge as a whole holds the pins, but this corner of the die took 1,792
+coefficient wires at full pin density. The third run places the pins at four
+tracks (``PLACE_PINS_ARGS`` in ``syn/config.mk``, 2,440 slots), and the
+coefficient pins then cover the whole top and left edges at 52 to 60 pins per
+100 um. The die size did not change.
+
+Routing. Global routing of the third run has no overflow, but it puts the
+wires on the two lowest layers: 24.8 % of Metal2 and 23.3 % of Metal3 are
+used against 2.2 % of Metal4 and 2.1 % of Metal5, and Metal2 is also where
+every cell pin is reached. Where the violations of the earlier runs sat is not
+recorded: both were stopped before the detailed router wrote its first DRC
+report (after its fifth iteration). Setup after global routing is -0.009 ns at
+the slow corner (TNS -0.015 ns) on the multiplier path above, which carries a
+0.78 ns hold delay cell on the output of ``coef_q``. The earlier runs had
++0.275 ns there.
+
+Table fetch
+^^^^^^^^^^^
+
+Both macro types have every signal pin on their lower edge, on Metal2 (110
+pins on the 1024 x 16, 346 on the 256 x 64, at 2.3 um average spacing), and
+their supply rails are vertical Metal4, so the macros can be mirrored but not
+turned without losing the crossing with the Metal5 stripes of
+``syn/pdn.tcl``. The unit has 2,251 tie cells for 8,728 cells after synthesis:
+the byte mask and BIST inputs of the macros (about 200 per boundary memory and
+60 per code memory) and the reset pins of the flops without reset. With the
+automatic macro placement, those pins and their ties sat inside the core and
+global routing overflowed next to them (first run) or did not converge
+(second run, weighted congestion 1.77 in placement at a density of 0.40).
+
+``syn/tf_macros.tcl`` now places the macros in one row along the top edge
+(``R0``, pins down) and one along the bottom edge (``MX``, pins up): boundary,
+code, code, boundary, with 52 um channels between neighbours, on a die of
+2,250 x 950 um and a core 900 um high, so the band between the code memories
+is 219 um high and the band between the boundary memories 662 um. The I/O
+pins are on the left and right edges between the rows. The placement density
+stays 0.40. Placement's routability mode ended at a weighted congestion of
+1.16 (target not reached), and global routing then routed every net with no
+overflow on any layer (12.2 % of Metal2, 18.7 % of Metal3, 0.5 % of Metal4,
+2.6 % of Metal5), where both earlier runs had failed.
+
+The new floorplan costs setup on the input ports: -0.205 ns at the slow corner
+after global routing (TNS -0.238 ns), from ``start_i`` through the start
+decode of the reader into ``u_reader.issued_q`` (14 cell levels after the
+3.5 ns input budget, with a chain of buffers). The pins sit on the left and
+right edges of a die that is now 2,250 um wide, so a port can be more than
+1,000 um from the logic it feeds. After clock tree synthesis the unit had
++0.002 ns.
+
 Gate-level check
 ----------------
 

@@ -50,8 +50,9 @@ The one listed way to lose end-of-line beats with no gap in the line numbers
 is a stream stall across more than 2^24 - 1 line ends that loses a multiple of
 65,536 of them (see Merge counter width). Targets that were missed after two
 attempts are listed in the known issues with their best figures: the layouts
-of line control, the register file, the interpolator and the table fetch, and
-the accuracy of the steered lines with the scatterers on the array axis.
+of line control and the register file, the accuracy of the steered lines with
+the scatterers on the array axis, and the interpolator and the table fetch,
+whose layouts with new floorplans were still running when this was written.
 
 ## Layout
 
@@ -109,9 +110,9 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Synthesis, reduced build (16 channels, 2 beams) | 316,077 cells after fanout repair, 5.01 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.366 ns at the slow corner at 96 MHz, 0 failing endpoints, 33 min for synthesis and timing, on commit `810b5cd` | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `810b5cd` | `make gls` |
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
-| Layout, ingest (2 channels) | 2,762 cells, every net routed, no DRC violation, setup +2.941 ns (slow) and +5.170 ns (fast), hold +0.392 ns (slow) and +0.176 ns (fast), on commit `c47dd3c` | `make pnr UNIT=ingest` |
+| Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), with the reset retiming flop, on commit `92a1c88` | `make pnr UNIT=ingest` |
 | Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
-| Layout, delay generator (2 channels, 2 beams) | 3,262 cells, every net routed, no DRC violation, setup +1.430 ns (slow) and +2.468 ns (fast), hold +0.386 ns (slow) and +0.182 ns (fast), on commit `8743ff3` | `make pnr UNIT=delay_gen` |
+| Layout, delay generator (2 channels, 2 beams) | 3,271 cells, every net routed, no DRC violation, setup +1.693 ns (slow) and +2.581 ns (fast), hold +0.423 ns (slow) and +0.176 ns (fast), with the reset retiming flop, on commit `92a1c88` | `make pnr UNIT=delay_gen` |
 | Layout, summation (2 channels, 2 beams) | 7,797 cells, every net routed, no DRC violation, setup +0.722 ns (slow) and +4.298 ns (fast), hold +0.379 ns (slow) and +0.162 ns (fast), on commit `810b5cd` | `make pnr UNIT=sum` |
 | Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,003 cells, every net routed, no DRC violation, setup +0.757 ns (slow) and +4.283 ns (fast), hold +0.303 ns (slow) and +0.118 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 2.85 mV, on commit `8743ff3` | `make pnr UNIT=sample_mem` |
 
@@ -129,7 +130,7 @@ commit `b7d7ac2`, which has them.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Six of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator, the sample memory (with its two 2P macros and their power grid) and the summation pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries. That run was in detailed routing when the results were written down. The earlier runs showed the failing paths that the swap test, the cut copies and the fetch pointer changes of `6f8810f` removed. At 41,915 cells after synthesis the unit is also above the 40,000 cells of a layout unit. The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) met setup (+0.275 ns) and hold (+0.201 ns) after global routing in both of its runs, but detailed routing did not finish in either (30,524 violations after the first iteration of the second run). The table fetch failed global routing with congestion next to its eight 1P macros at the platform's placement density, and its second run at a density of 0.40 was stopped in global routing at a weighted congestion of 1.77, so it has no timing figure after placement. These misses are listed after two or more attempts each. The figures are in `doc/synthesis.rst`. |
+| Layout | Every unit now takes the synchronized reset through a retiming flop of its own (`nbf_rst_retime`, commit `92a1c88`), and the units are being laid out again on that tree (2 cores each, at most three at once, on a machine loaded about fourfold by other builds). Passed on it: the ingest and the delay generator (`92a1c88`). When this was written, the summation (`716e302`) was in detailed routing (setup +0.751 ns and hold +0.201 ns at the slow corner after global routing, 3,685 violations after the first iteration), and the interpolator (`ea00ed3`, pins spread to four tracks) and the table fetch (`716e302`, macros in rows along the top and bottom edges) were in the pin access of detailed routing. The table fetch routed globally with no overflow for the first time, but has -0.205 ns of setup after global routing (from `start_i` into its reader, with the input pins on the side edges of its wider die), and the interpolator -0.009 ns (its multiplier path), so neither is likely to pass as it stands. These are the third runs of both units, and the first of this round. The stream output, line control and the register file were not run, because their RTL is changing on another branch, and the sample memory had no free slot. Their rows above are from the earlier commits. The register file's earlier miss, -0.020 ns of reset recovery after global routing in its second run (its `rst_ni` reached about 3,000 flops through a chain of 16 buffers inside the 3.5 ns input budget) and -0.425 ns at the end of its first run (APB read path, since registered), is what the retiming flop addresses, and it has no layout since. Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries, and at 41,915 cells after synthesis it is above the 40,000 cells of a layout unit. The figures and the causes found for the interpolator and the table fetch are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. Since line control keeps copies of the newest triggered line's `w0` and length and a registered swap test per entry, the induction step fails after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`, 448 s, base case passed), because the harness has no helper invariant for those registers yet. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
