@@ -636,9 +636,9 @@ Layout with the reset retiming flop
 Commit ``92a1c88`` gives every unit a retiming flop for its reset
 (``nbf_rst_retime``) and moves the unit's ``rst_ni`` budget to 7.0 ns (see
 Constraints at unit level). Commits ``989685f`` and ``ea00ed3`` change the
-floorplans of the interpolator and the table fetch and nothing else, so the
-units laid out on ``92a1c88`` and on ``ea00ed3`` have the same RTL and
-constraints. The runs below used ``syn/pnr.sh`` with ``NBF_PNR_CORES=2``, at
+floorplans of the interpolator and the table fetch and nothing else, and
+``716e302`` only documentation, so the runs on all four commits have the same
+RTL and constraints. The runs below used ``syn/pnr.sh`` with ``NBF_PNR_CORES=2``, at
 most three at once, on the shared machine, whose load average stood between
 18 and 34 on its eight cores during these runs, so every step took two to
 three times as long as in the runs above. Line control, the register file and
