@@ -310,7 +310,7 @@ pairing test runs both blocks in ``make test-pair``.
      - ``inhibit_idle``, ``external_sync``, the receive tests
        ``skip_normal``, ``skip_cut``, ``skip_ignored``, ``skip_watchdog``,
        ``skip_stream`` and the pairing test
-     - see the pairing row of the README
+     - passes
    * - T3. Interval 256 and ``ABORT_CLAMP`` 100. An inhibit at fire + 200
        clamps elements past the next fire, so the next event fires into a
        clamping channel. ``ABORT`` followed at once by a commit does the same.

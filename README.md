@@ -1,12 +1,19 @@
 # Nagoya-BF
 
-Nagoya-BF is a 64-channel digital receive beamformer for the receive ASIC of a
-handheld ultrasound probe. It writes 14-bit echo samples at 48 MS/s into a
-512-sample ring per channel, reads every channel back at up to four
-dynamically focused delays with 1/16-sample resolution, and streams the beam
-samples out over AXI4-Stream. The focusing delays come from compressed
-bounded-error tables that the block fetches over AXI4 for every line. The RTL
-is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
+Nagoya-BF is beamformer IP for the probe chip of a wireless handheld
+ultrasound probe, in hand-written SystemVerilog for IHP SG13G2 with one
+96 MHz clock. It holds two blocks, each usable alone: the receive beamformer
+and the transmit beamformer, which drives the pulsers and gives the receive
+beamformer its trigger.
+
+## Receive beamformer
+
+The receive beamformer takes 64 channels of 14-bit echo samples at 48 MS/s,
+writes them into a 512-sample ring per channel, reads every channel back at up
+to four dynamically focused delays with 1/16-sample resolution, and streams
+the beam samples out over AXI4-Stream. The focusing delays come from
+compressed bounded-error tables that the block fetches over AXI4 for every
+line.
 
 ```
   ADC 64 x 16 bit ---> ingest ---> sample memory ---> interpolators ---> 2 sum ---> stream out ---> AXI4-Stream
@@ -20,7 +27,7 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
   APB4 ------> registers ---> irq
 ```
 
-## Features
+### Features
 
 - 64 channels, 1, 2 or 4 parallel receive lines, apertures of 16 to 64
   channels, lines of 1 to 16,384 samples, half or full tables, chosen per
@@ -46,24 +53,70 @@ is hand-written SystemVerilog for IHP SG13G2 with one 96 MHz clock.
 The interface specification is `doc/interface.rst`. The design, the review of
 the plan and the accuracy study are in `doc/`.
 
-This is release 1.0. Every feature of the specification is in the RTL, and
-every target has been measured with the make target named in the results
-below. No known issue is a hang or a line whose data is wrong without a flag.
-The one listed way to lose end-of-line beats with no gap in the line numbers
-is a stream stall across more than 2^24 - 1 line ends that loses a multiple of
-65,536 of them (see Merge counter width). Targets that were missed after two
-attempts are listed in the known issues with their best figures: the layouts
-of line control and the register file, the accuracy of the steered lines with
-the scatterers on the array axis, and the interpolator and the table fetch,
-whose layouts with new floorplans were still running when this was written.
+The receive beamformer is feature complete, and every target has been
+measured with the make target named in the results below. It is not released,
+because its release criteria are not all met: not every unit passes
+`make pnr` on the RTL as it stands (see Layout in the known issues), and the
+product-size synthesis and the gate-level check have not run on it. No known
+issue is a hang or a line whose data is wrong without a flag. The one listed
+way to lose end-of-line beats with no gap in the line numbers is a stream
+stall across more than 2^24 - 1 line ends that loses a multiple of 65,536 of
+them (see Merge counter width). The accuracy of the steered lines with the
+scatterers on the array axis misses its target and is listed with its figures.
 
-## Layout
+## Transmit beamformer
+
+The transmit beamformer drives the 64 high-voltage pulser channels of the
+probe. For every transmit event each enabled element plays the event's
+waveform after its own delay, and the block pulses the receive beamformer's
+trigger, also for events it had to skip, with a qualifier that marks them. The
+events of a frame are described in memory, one 22-word descriptor per event,
+which the block fetches over AXI4 and checks (CRC-32, tag, event index, burst
+framing, waveform and timing rules) before anything may drive. It is a block
+of its own with the top `nbf_tx_top`, the file list `rtl/nbf_tx.f`, the
+specification `doc/tx_interface.rst`, the design page `doc/tx_design.rst` and
+the C header `sw/nbf_tx_regs.h`. It shares only the CRC-32, FIFO and the
+reset and level synchronizers with the receive beamformer.
+
+```
+  APB4 ---> registers ---(committed frame, CTRL)---> sequencer ---(fire, abort)---> channel array ---> tx_pos/neg/clamp x 64
+              ^   irq                               |   ^   \                          ^
+              +-------------(event records)---------+   |    +--> rx_trig, rx_skip      |
+                                                        |                               |
+  AXI4 read <---> descriptor fetch (CRC-32, checks, 2 entries) --(head entry)-----------+
+  sync_i, inhibit_i ---> synchronizers ---> sequencer          sample_i ---> sequencer (ALIGN)
+```
+
+### Features
+
+- 64 elements, each with a 13-bit delay (0 to 8,191 cycles), playing a shared
+  waveform of up to 32 steps (off, positive, negative or clamp, each held 1 to
+  63 cycles), with invert per event. An element shows its first level exactly
+  `FireLatency + delay` cycles after its slot starts (`FireLatency` is 4).
+- Event intervals of 256 to 2^24 - 1 cycles, frames of up to 65,535 events,
+  repeated a set number of times or until stopped, internal timing or slots at
+  an external sync with a timeout, and `ALIGN` to keep every slot on the ADC
+  sample grid.
+- Output stage with an interlock: positive and negative never together and
+  never in consecutive cycles, every output from a flop, low in reset.
+- Inhibit, `ABORT` and `ENABLE` cleared stop every element within 4 cycles
+  (an abort clamp of up to 63 cycles for the elements that were playing), and
+  the sequencer never fires into an array that still clamps.
+- A receive trigger for every slot with the receive flag, fired or skipped,
+  `FireLatency + T0_OFFSET` after the slot starts, and exactly one event record
+  per slot in order.
+- APB4 register file with shadowed frame settings taken at a commit (at once
+  or at the next slot boundary), interrupts, a 16-entry error log and eleven
+  saturating counters.
+
+## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL, `nbf.f` file list, assertion macros, lint waivers |
+| `rtl/` | the RTL of both blocks, the file lists `nbf.f` and `nbf_tx.f`, assertion macros, lint waivers |
 | `dv/tb/` | class-based top-level testbench, reference model, scoreboard, cover points |
 | `dv/unit/` | unit testbenches of the sample memory and the delay generator |
+| `dv/txtb/` | class-based testbench of the transmit beamformer, its cycle model and scoreboard |
 | `dv/pair/` | pairing testbench, the transmit beamformer driving the receive trigger |
 | `dv/py/` | NumPy and SciPy companion: tables, coefficients, bit-exact model, accuracy |
 | `dv/tests/` | test list, fault campaign list, known failures, table and coefficient cases |
@@ -73,7 +126,7 @@ whose layouts with new floorplans were still running when this was written.
 | `dv/gls/` | gate-level reset check and SRAM models for the netlist |
 | `doc/` | specification and design documents |
 | `syn/` | OpenROAD flow configuration, constraints, synthesis, layout and timing scripts |
-| `sw/` | register header |
+| `sw/` | register headers of both blocks |
 
 ## Running
 
@@ -81,17 +134,21 @@ The test command is `make ci`, which `.ci/run` calls after installing ccache
 and the Python packages. It starts `make formal` at once and runs `make lint`
 and `make elab` beside it, and `make test`, `make coverage` and `make mutants`
 one after the other, also beside the proofs.
-`make test` includes the fault campaign (`make faults`) and the pairing test of
-the two blocks (`make test-pair`). Verilator 5, slang,
-Yosys, SymbiYosys, eqy and Python 3.11 come with the machine image and are
-checked, not installed. The targets outside CI are `make accuracy`,
-`make delays`, `make soak`, `make synth`, `make pnr UNIT=<unit>` with `make pnr-report`,
-and `make gls`.
+Every target covers both blocks. `make test` includes the fault campaigns of
+both blocks (`make faults`, `make tx-faults`), the transmit tests
+(`make test-tx`) and the pairing test of the two blocks (`make test-pair`).
+Verilator 5, slang, Yosys, SymbiYosys, eqy and Python 3.11 come with the
+machine image and are checked, not installed. The targets outside CI are
+`make accuracy`, `make delays`, `make soak`, `make synth`, `make synth-tx`,
+`make pnr UNIT=<unit>` with `make pnr-report` (the transmit beamformer is the
+unit `tx`), and `make gls`.
 
 ## Measured results
 
 Each figure was measured with the make target named beside it. The figures
 of the CI targets come from runs of those targets on the tree as merged.
+
+### Receive beamformer
 
 | Target | Figure | Make target |
 | --- | --- | --- |
@@ -111,7 +168,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | 1,987,885 cells after fanout repair, 29.2 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +1.151 ns at the slow corner at 96 MHz, 0 failing endpoints, 115 min for synthesis and timing | `make synth` |
+| Synthesis, product size (64 channels, 4 beams) | 1,993,536 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.352 ns at the slow corner at 96 MHz, 0 failing endpoints, 701 s for synthesis and 115 min with timing on a machine loaded about fourfold, on commit `4c6dee1`, before the reset retiming flops and the skip qualifier. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
 | Synthesis, reduced build (16 channels, 2 beams) | 316,077 cells after fanout repair, 5.01 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.366 ns at the slow corner at 96 MHz, 0 failing endpoints, 33 min for synthesis and timing, on commit `810b5cd` | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `810b5cd` | `make gls` |
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
@@ -126,12 +183,28 @@ The accuracy study, its scenario and the segment counts are in
 beam at a bound of 3/16 sample. The accuracy and delay figures, the reduced
 synthesis and the gate-level check were measured again on commit `810b5cd`,
 with the same accuracy and delay figures as before. The product-size synthesis
-ran on commit `b768dc6`, before the watchdog, frame length, stream output
-input, APB read and line control changes. None of these targets has run on
-the line control changes made after `810b5cd`. The targets of `make ci` ran on
-commit `b7d7ac2`, which has them.
+ran on commit `4c6dee1`. None of these targets has run on the reset retiming
+flops or the skip qualifier. The targets of `make ci` ran on the tree as
+merged, which has them.
+
+### Transmit beamformer
+
+| Target | Figure | Make target |
+| --- | --- | --- |
+| Lint and elaboration | Verilator `-Wall` and slang clean at 64 and 16 elements, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
+| Transmit tests | 62 runs, directed and random on fixed seeds at 64 and 16 elements, with random initial state and assertions on, every element compared in every cycle, all pass | `make test-tx` |
+| Shortest interval at 64-cycle read latency | 0 `NOT_READY` in 64 slots of 256 cycles (target: every event fires at its interval) | `make test-tx` (`min_interval`) |
+| First level at `FireLatency + delay`, receive trigger at `FireLatency + T0_OFFSET` | exact in every cycle of every test, delays 0 to 8,191 and waveforms up to 32 steps of 63 cycles | `make test-tx` (`longest_delay`, `longest_wave`) |
+| Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
+| Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks | 8 seeds, every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated | `make test-pair` |
+| Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (159 of 159) and 98.9 % of branches (261 of 264) over the transmit test list (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt` | `make coverage` |
+| Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
+| Mutants, all 30 rows | 30 killed (t11 and t12 by the later tests `regs_counter_clear` and `regs_ctrl_strobes`) | `make mutants` |
+| Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
 
 ## Known issues
+
+### Receive beamformer
 
 | Item | Reason |
 | --- | --- |
@@ -139,7 +212,7 @@ commit `b7d7ac2`, which has them.
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. Since line control keeps copies of the newest triggered line's `w0` and length and a registered swap test per entry, the induction step fails after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`, 448 s, base case passed), because the harness has no helper invariant for those registers yet. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
-| Product-size synthesis | The product-size figure is from commit `b768dc6`. A run on `8743ff3` finished synthesis in 65 minutes, but its timing had not finished after 2 hours 10 minutes on a loaded machine and was stopped. The reduced build and the layouts of the units are from later commits, as their rows say. |
+| Product-size synthesis | The product-size figure is from commit `4c6dee1`. The reset retiming flops and the skip qualifier came after it, so the product size has not been timed on the RTL as it stands. The reduced build and the gate-level check are from commit `810b5cd`. |
 | Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
 | Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
@@ -154,3 +227,18 @@ commit `b7d7ac2`, which has them.
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
 | CI run time | `.ci/run` on a clean clone with an empty HOME took 25 minutes 52 seconds (commit `b7d7ac2`) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,541 s of that run, so it sets the run time. Its limit in `run.sh` is 1,800 s, so a busier machine can time it out. The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
+
+### Transmit beamformer
+
+| Item | Reason |
+| --- | --- |
+| Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. The receive beamformer fixed the same fault with a retiming flop at the entry of every unit, which the transmit block does not have yet. That run was in detailed routing when this was written, and no transmit layout has reached the end of the flow. |
+| Bounded proofs | `tx_seq` is bounded at 20 cycles with intervals of up to 8 cycles, `T0_OFFSET` up to 2 and sync timeouts of 1 to 3, and its harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span within the interval). `tx_fetch` is bounded at 18 cycles at 2 elements with the descriptor checker replaced by a free outcome. A k-induction of the fetch failed for want of helper invariants. |
+| Frame number wrap | No kept test reaches the 16-bit wrap of the frame number, which takes about 16.8 million cycles at the shortest interval. |
+| Register latency in the testbench | The specification lets the register file show a record, an early sync, a frame end or a change of `STATUS` up to 3 cycles late, and the testbench accepts any of those cycles, so a lag within them is not caught. |
+| Counter force | `counter_saturation` forces each counter to 0xFFFFFFFD inside the design, the only place the testbench reaches into it, and switches off the register file's own assertions for three cycles around each force. |
+| Pairing test scope | The pairing test runs the reduced builds only (16 transmit elements, 16 receive channels and 2 beams), checks receive line data by beat count rather than bit-exact, and has no `BUSY` slot or `STOP`. |
+| Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
+| Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
+| APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |
+| Lint switch in the package | `nbf_tx_pkg.sv` switches off `UNUSEDPARAM` for the whole package, and `TxDescLatency` is used by no RTL. |
