@@ -197,9 +197,9 @@ merged, which has them.
 | First level at `FireLatency + delay`, receive trigger at `FireLatency + T0_OFFSET` | exact in every cycle of every test, delays 0 to 8,191 and waveforms up to 32 steps of 63 cycles | `make test-tx` (`longest_delay`, `longest_wave`) |
 | Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
 | Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks | 8 seeds, every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated | `make test-pair` |
-| Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (159 of 159) and 98.9 % of branches (261 of 264) over the transmit test list (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt` | `make coverage` |
+| Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (165 of 165) and 98.9 % of branches (269 of 272) over the 62 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
 | Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
-| Mutants, all 30 rows | 30 killed (t11 and t12 by the later tests `regs_counter_clear` and `regs_ctrl_strobes`) | `make mutants` |
+| Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
 | Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
 
 ## Known issues
