@@ -440,13 +440,14 @@ unbounded proof by induction, so its depth is only the induction length.
        end-of-line beat, in line order, for any ``TREADY``. Records arrive in
        line order, and fewer than 2^23 lines wait in the merge counter.
      - passes (induction, depth 3)
-   * - ``line_records``
+   * - ``line_records_0`` to ``line_records_3``
      - ``nbf_line_ctrl`` at product size with 16 channels
      - Every trigger and retirement is covered by exactly one record, in line
        order, for any inputs, with the outputs of line timing and the window
        unit left free. The queue is assumed to hold at most 30 entries, which
-       ``line_queue`` is written to show.
-     - passes (induction, depth 1), but takes about 12 minutes of solver time
+       ``line_queue`` is written to show. The invariants are split by queue
+       slot among the four proofs.
+     - passes (induction, depth 1), under 3 minutes each
    * - ``line_queue``
      - ``nbf_line_ctrl`` with line timing and the window unit, at product
        size with 16 channels
@@ -459,6 +460,18 @@ unbounded proof by induction, so its depth is only the induction length.
        only while the block is disabled and idle.
      - undecided: the induction (depth 1) did not finish within the 30
        minutes that ``make formal`` allows
+
+The four ``line_records`` proofs replace a single one that took 432 s on a
+quiet machine and 1,541 s in ``make formal``, close to its limit of 1,800 s.
+Each of them checks the invariants of eight queue slots, the first also those
+of the record stage, and assumes that all invariants of the four held in the
+cycle before. The first cycle in which an invariant failed would follow a
+cycle in which all held, and there the proof that checks it shows that it
+cannot fail, so the four together prove what the single proof did. The
+harness also names the head and the newest entry slot by slot rather than
+reading them through an index, which shortens the induction step, and the
+proofs skip the two ``check`` passes of ``prep``, which took 30 of the 38
+seconds before the solver starts (``make elab`` checks the design).
 
 ``line_records`` leaves the write index and line timing free, so on its own
 the queue could fill up there, and it needs the bound as an assumption.

@@ -1,7 +1,20 @@
 // Proof harness: line control sends one record per trigger or retirement, in line order
+//
+// The invariants are split by queue slot among the proofs line_records_0 to line_records_3.
+// Each proof assumes that all invariants, its own and the other proofs', held in the cycle
+// before, and checks its own share. Together they show that the invariants always hold: the
+// first cycle in which one failed would follow a cycle in which all held, and the proof that
+// checks that one shows that it cannot fail there. Each proof has a quarter of the induction
+// step to solve, and the four run side by side.
 module nbf_line_check
   import nbf_pkg::*;
-(
+#(
+    // Queue slots whose invariants this proof checks, and whether it checks the invariants
+    // that name no slot
+    parameter int unsigned SLOT_LO    = 0,
+    parameter int unsigned SLOT_HI    = LineQueueDepth - 1,
+    parameter bit          CHECK_REST = 1'b1
+) (
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic                       enable_i,
@@ -163,30 +176,50 @@ module nbf_line_check
     end
   end
 
+  // Invariants of each slot: linked to the slot before it, and as the newest entry or the head
+  // of the queue. The head and the newest entry are named slot by slot, not read through an
+  // index, which gives the solver one small case per slot.
+  logic [LineQueueDepth-1:0] slot_ok;
+  logic rest_ok;
   always_comb begin
-    if (started_q && rst_ni) begin
-      assert (&linked);
-      if (count == '0) begin
-        assert (first_line == next_line);
-      end else begin
-        assert (entry_end[tail_last] == next_line);
+    for (int j = 0; j < LineQueueDepth; j++) begin
+      slot_ok[j] = linked[j];
+      if ((count != '0) && (QueueIdxW'(j) == tail_last)) begin
+        slot_ok[j] &= (entry_end[j] == next_line) &&
+                      (u_line_ctrl.queue_q[j].status.empty_run == '0);
+      end
+      if ((count != '0) && (QueueIdxW'(j) == head_slot)) begin
         if (split) begin
-          assert (u_line_ctrl.queue_q[head_slot].line_no +
-                  LineW'(u_line_ctrl.queue_q[head_slot].status.missing_run) + 1'b1 == first_line);
+          slot_ok[j] &= (u_line_ctrl.queue_q[j].line_no +
+                         LineW'(u_line_ctrl.queue_q[j].status.missing_run) + 1'b1 == first_line) &&
+                        u_line_ctrl.queue_q[j].done &&
+                        (u_line_ctrl.queue_q[j].status.missing_run != '0) &&
+                        (u_line_ctrl.queue_q[j].status.empty_run != '0);
         end else begin
-          assert (u_line_ctrl.queue_q[head_slot].line_no == first_line);
+          slot_ok[j] &= (u_line_ctrl.queue_q[j].line_no == first_line);
         end
       end
-      assert (!rec_valid || phase_q);
-      assert (!split || ((count != '0) &&
-                         u_line_ctrl.queue_q[head_slot].done &&
-                         (u_line_ctrl.queue_q[head_slot].status.missing_run != '0) &&
-                         (u_line_ctrl.queue_q[head_slot].status.empty_run != '0)));
-      assert ((count == '0) || (u_line_ctrl.queue_q[tail_last].status.empty_run == '0));
+    end
 
-      // Each record starts at the next expected line number, so no line is skipped or repeated
-      if (phase_q && rec_valid) begin
-        assert (rec.line_no == expect_q);
+    // Each record starts at the next expected line number, so no line is skipped or repeated
+    rest_ok = ((count != '0) || (first_line == next_line)) && (!rec_valid || phase_q) &&
+              (!split || (count != '0)) && (!(phase_q && rec_valid) || (rec.line_no == expect_q));
+  end
+
+  // All invariants in the cycle before, checked by this proof and the others
+  logic all_ok_q = 1'b1;
+  always_ff @(posedge clk_i) begin
+    all_ok_q <= !(started_q && rst_ni) || ((&slot_ok) && rest_ok);
+  end
+
+  always_comb begin
+    assume (all_ok_q);
+    if (started_q && rst_ni) begin
+      for (int j = SLOT_LO; j <= SLOT_HI; j++) begin
+        assert (slot_ok[j]);
+      end
+      if (CHECK_REST) begin
+        assert (rest_ok);
       end
     end
   end
