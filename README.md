@@ -154,15 +154,15 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 93 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
+| Top-level tests | 99 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
 | Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
-| Coverage of `rtl/` | 99.5 % of lines (382 of 384) and 99.0 % of branches (681 of 688) over the 93 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
-| Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
+| Coverage of the receive RTL | 99.5 % of lines (383 of 385) and 99.0 % of branches (683 of 690) over the 99 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
+| Formal proofs | 13 of 14 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). The record proof at product size is split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before: `dv/formal/run.sh` on the four passed in 64 to 81 s each side by side on the tree as merged, where the single `line_records` had taken 908 s in `.ci/run`. `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
@@ -215,7 +215,7 @@ merged, which has them.
 | Product-size synthesis | The product-size figure is from commit `4c6dee1`. The reset retiming flops and the skip qualifier came after it, so the product size has not been timed on the RTL as it stands. The reduced build and the gate-level check are from commit `810b5cd`. |
 | Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
-| Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. `line_records` takes about 13 minutes. |
+| Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. |
 | Mutants waived | m01 (delay generator run flag) and m15 (boundary record after a fetch kill) hold only under the block's legal use and are waived, not proved. m26 is proved equivalent at the reduced size only. |
 | Fault campaign limits | Triggers are placed only where the table timing is certain, campaign tables are capped at 560 words, and the campaign's faults never reach `TABLE_AXI`, `CHANNEL_FAULT`, `OUTPUT_SAT`, `TRUNCATED`, `DELAY_CLAMPED`, `NO_CHANNELS` or `MISSING_TRIGGER`. Directed tests cover those flags. |
 | Counter saturation | `COUNTER_SAT` is shown by the `regs_counters` proof only, because no simulation reaches 0xFFFFFFFF. |
@@ -226,7 +226,7 @@ merged, which has them.
 | Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` on a clean clone with an empty HOME took 25 minutes 52 seconds (commit `b7d7ac2`) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,541 s of that run, so it sets the run time. Its limit in `run.sh` is 1,800 s, so a busier machine can time it out. The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
+| CI run time | `.ci/run` on a clean clone with an empty HOME took 29 minutes 51 seconds (commit `a9f5c76`, both blocks) on an eight-core machine that was running four layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and the single `line_records` proof took 908 s of that run, `sample_mem` 616 s. `line_records` has since been split into four proofs of under 3 minutes each. The mutants of both blocks took 377 s and 244 s. Most of the receive mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
 
 ### Transmit beamformer
 
