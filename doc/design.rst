@@ -233,7 +233,13 @@ third. The next triggers of successive non-empty lines are at least ``GAP +
 1`` = 17 periods apart, so at most ``floor(490 / 17) + 1`` = 29 lines whose
 next trigger has come are still queued. With the newest line that makes 30
 entries, which ``queue_worst`` reaches. The ``line_queue`` proof is written
-for this bound but is still undecided (see below).
+for this bound but is still undecided at product size. At ``GAP`` = 2,
+``LAG`` = 7, ``MAX_LEN`` = 6 and a queue of 4 entries, where the same
+derivation gives 2 + floor(7 / 3) = 4, the same harness proves it
+(``line_queue_small``, see below). ``LAG``, ``GAP``, ``MAX_LEN`` and the
+queue depth are parameters of ``nbf_line_ctrl`` and the modules under it for
+that purpose, with the package values as defaults, and the depth must be a
+power of two.
 
 A line of length 0 would never close its window, so its entry would never
 leave and the queue would fill. A commit therefore clamps the frame length to
@@ -459,7 +465,16 @@ unbounded proof by induction, so its depth is only the induction length.
        The write index counts as the ingest makes it, and the lock drops
        only while the block is disabled and idle.
      - undecided: the induction (depth 1) did not finish within the 30
-       minutes that ``make formal`` allows
+       minutes that ``make formal`` allows, nor in 42 minutes of CPU time
+       without a limit
+   * - ``line_queue_small``
+     - as ``line_queue``, at ``GAP`` = 2, ``LAG`` = 7, ``MAX_LEN`` = 6 and a
+       queue of 4 entries
+     - The queue never holds more than 4 entries, the bound derived as for
+       the product, and every queued line leaves as its record by
+       ``w0 + L + LAG + 2``, so every record is out within ``LAG + MAX_LEN +
+       3`` = 16 periods. Same assumptions as ``line_queue``.
+     - passes (induction, depth 1), under a minute
 
 The four ``line_records`` proofs replace a single one that took 432 s on a
 quiet machine and 1,541 s in ``make formal``, close to its limit of 1,800 s.
@@ -477,12 +492,27 @@ seconds before the solver starts (``make elab`` checks the design).
 the queue could fill up there, and it needs the bound as an assumption.
 ``line_queue`` keeps the real line timing and the write index instead, and
 does not assume the bound. Its base case passes, but its induction step has
-not been decided yet. Until it is, the bound and the record time rest on the
-derivation above, on ``queue_worst`` and on the two assertions, which run in
-every simulation. Earlier runs of the harness with fewer invariants ended in
-induction counterexamples within minutes, each an unreachable state that the
-invariants now exclude. Checked one at a time, the invariants that stay open
-are the age and position bounds, which name every queue slot.
+not been decided yet at product size. Until it is, the bound and the record
+time of the product rest on the derivation above, on ``queue_worst`` and on
+the two assertions, which run in every simulation, and on
+``line_queue_small``, which proves them with the same harness at the smallest
+line timing at which triggers, retirements, empty lines and cuts still meet.
+There ``GAP`` = 2 is the least the trigger's quiet counter of
+``clog2(GAP)`` bits allows. ``LAG`` must be at least ``2 GAP + 2`` so that
+the last trigger that makes a line empty comes before the tick that decides
+its swap: at ``LAG`` = 5 a bounded run of the harness fails in 13 steps with
+a line made empty in the tick of its swap, which line timing then runs.
+``LAG`` = 7 also leaves one period in which a trigger cuts a line before that
+tick, and ``MAX_LEN`` = 6 = ``LAG - GAP + 1`` is the shortest line that a
+trigger can cut while it computes. A queue of 4 entries is the smallest power
+of two that holds the bound. One-off cover runs at these values reached the
+queue at 4 entries, a split record of a cut entry, cuts before and at the
+swap tick and during the run, empty lines and retirements both folded into
+the entry before them and in entries of their own. Earlier runs of the
+harness with fewer invariants ended in induction counterexamples within
+minutes, each an unreachable state that the invariants now exclude. Checked
+one at a time, the invariants that stay open at product size are the age and
+position bounds, which name every queue slot.
 
 The harness states where each queued line is in its life, as a function of
 its age ``period - w0`` and its length. A line waits for its swap up to age
@@ -506,7 +536,14 @@ what line control would work out from the state at the cycle it is used. A
 valid pick matches the pick logic for the current queue or frame, and the
 write index and the cut in phase 1 match the current period and newest line.
 Without them, the induction step fails at the length bound of the pending
-descriptors, which a fetch start copies from the pick.
+descriptors, which a fetch start copies from the pick. The copies of the
+newest line's ``w0`` and length that the cut works from match that line's
+entry, and in phase 1 the registered swap test of every entry matches its
+swap flag and age. A line that is not older than the next one by its length
+plus ``GAP`` is an invalid line that was done before the next trigger could
+cut it, and the harness names it by the age of its masks. A bound on its age
+would do at product size but at small ``GAP`` also admits a valid line of
+length 1, and the small proof then fails in the induction step.
 
 The datapath that carries the tokens from line control to the stream output
 is not part of any proof. The scoreboard checks the end-of-line beat at the

@@ -205,8 +205,9 @@ Later findings
        after the last trigger. Only non-empty lines take entries, at most 30.
      - ``queue_worst`` (peak 30 entries, 752 end-of-line beats for 752
        lines), assertions ``QueueWithinBound`` and ``LineRecordInTime`` in
-       every test, proof ``line_queue``
-     - test passes, proof undecided
+       every test, proofs ``line_queue`` and ``line_queue_small``
+     - test passes, proof at product size undecided, proof at small line
+       timing (4 entries) passes
    * - Line control had grown to about 726 lines of logic in one module, past
        the size at which a module is split.
      - minor

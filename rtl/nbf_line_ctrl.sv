@@ -10,11 +10,17 @@
 module nbf_line_ctrl
   import nbf_pkg::*;
 #(
-    parameter int unsigned NCH   = 64,
+    parameter int unsigned NCH         = 64,
     /* verilator lint_off UNUSEDPARAM */
     // Line control does not depend on the beam count
-    parameter int unsigned NBEAM = 4
+    parameter int unsigned NBEAM       = 4,
     /* verilator lint_on UNUSEDPARAM */
+    // Line timing and queue depth, the package values unless a proof sets smaller ones. The
+    // queue depth must be a power of two.
+    parameter int unsigned LAG         = Lag,
+    parameter int unsigned GAP         = Gap,
+    parameter int unsigned MAX_LEN     = MaxLen,
+    parameter int unsigned QUEUE_DEPTH = LineQueueDepth
 ) (
     input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -65,14 +71,14 @@ module nbf_line_ctrl
 
   `include "nbf_assert.svh"
 
-  localparam int unsigned QueueIdxW = $clog2(LineQueueDepth);
+  localparam int unsigned QueueIdxW = $clog2(QUEUE_DEPTH);
   localparam int unsigned QueuePtrW = QueueIdxW + 1;
   localparam int unsigned RepW = 15;
-  localparam logic [WidxW-1:0] SwapLead = WidxW'(Lag - Gap - 1);
+  localparam logic [WidxW-1:0] SwapLead = WidxW'(LAG - GAP - 1);
   localparam logic [RepW-1:0] RepMax = '1;
   // A non-empty line leaves at most LAG - GAP + 2 periods after the next trigger, and those
   // triggers are at least GAP + 1 periods apart, so at most this many entries are ever in use
-  localparam int unsigned QueueBound = 2 + (Lag - Gap + 2) / (Gap + 1);
+  localparam int unsigned QueueBound = 2 + (LAG - GAP + 2) / (GAP + 1);
 
   typedef logic [QueuePtrW-1:0] queue_ptr_t;
   typedef logic [QueueIdxW-1:0] queue_idx_t;
@@ -133,11 +139,11 @@ module nbf_line_ctrl
   // Entries change their w0 and swap flag only at a tick, so each entry's swap test is made
   // in phase 0 and registered. The tick then selects one bit by swap_ptr_q instead of muxing
   // w0 into a subtractor on the way to the fetch start.
-  logic [LineQueueDepth-1:0] swap_ready_q, swap_ready_d;
+  logic [QUEUE_DEPTH-1:0] swap_ready_q, swap_ready_d;
 
   // Line queue
-  entry_t queue_q[LineQueueDepth];
-  entry_t queue_d[LineQueueDepth];
+  entry_t queue_q[QUEUE_DEPTH];
+  entry_t queue_d[QUEUE_DEPTH];
   queue_ptr_t head_q, head_d;
   queue_ptr_t tail_q, tail_d;
   queue_ptr_t swap_ptr_q, swap_ptr_d;
@@ -229,7 +235,7 @@ module nbf_line_ctrl
   // Retirements wait while there is neither a run to join nor a free entry
   assign retire_merge = (queue_count != '0) && (queue_q[tail_last_idx].status.empty_run == '0) &&
                         (queue_q[tail_last_idx].status.missing_run != RepMax);
-  assign retire_room = retire_merge || (queue_count < QueuePtrW'(LineQueueDepth));
+  assign retire_room = retire_merge || (queue_count < QueuePtrW'(QUEUE_DEPTH));
 
   // Events that the fetch schedule reads as well
   assign swap_due = phase_i && (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
@@ -430,7 +436,7 @@ module nbf_line_ctrl
   end
 
   always_comb begin
-    for (int i = 0; i < LineQueueDepth; i++) begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
       swap_ready_d[i] = queue_q[i].swap_pending && ((period_i - queue_q[i].w0) >= SwapLead);
     end
   end
@@ -440,10 +446,10 @@ module nbf_line_ctrl
   // through the sample period, so the cut is worked out in phase 0 and registered for the tick.
   always_comb begin
     since_trigger = period_i - cut_w0_q;
-    cut_limit     = (LenW + 2)'(cut_length_q) + (LenW + 2)'(Gap);
+    cut_limit     = (LenW + 2)'(cut_length_q) + (LenW + 2)'(GAP);
     cut_d.early   = (LenW + 2)'(since_trigger) < cut_limit;
-    cut_d.empty   = since_trigger <= WidxW'(Gap);
-    cut_d.length  = LenW'(since_trigger - WidxW'(Gap));
+    cut_d.empty   = since_trigger <= WidxW'(GAP);
+    cut_d.length  = LenW'(since_trigger - WidxW'(GAP));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,7 +484,10 @@ module nbf_line_ctrl
     end
   end
 
-  nbf_line_trigger u_trigger (
+  nbf_line_trigger #(
+      .GAP    (GAP),
+      .MAX_LEN(MAX_LEN)
+  ) u_trigger (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (enable_i),
@@ -504,7 +513,10 @@ module nbf_line_ctrl
       .next_line_o        (next_line)
   );
 
-  nbf_line_fetch u_fetch (
+  nbf_line_fetch #(
+      .LAG(LAG),
+      .GAP(GAP)
+  ) u_fetch (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .commit_i           (commit_i),
@@ -577,8 +589,11 @@ module nbf_line_ctrl
   );
 
   nbf_line_timing #(
-      .NCH  (NCH),
-      .SlotW(QueueIdxW)
+      .NCH    (NCH),
+      .SlotW  (QueueIdxW),
+      .LAG    (LAG),
+      .GAP    (GAP),
+      .MAX_LEN(MAX_LEN)
   ) u_timing (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -655,7 +670,7 @@ module nbf_line_ctrl
               !last_trig_valid_q ||
               ((cut_w0_q == queue_q[cut_idx].w0) && (cut_length_q == queue_q[cut_idx].cfg.length)))
   `NBF_ASSERT(CutHeldAtTick, !(phase_i && locked_i && last_trig_valid_q) || (cut_q == cut_d))
-  `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(LineQueueDepth))
+  `NBF_ASSERT(QueueNoOverflow, queue_count <= QueuePtrW'(QUEUE_DEPTH))
   `NBF_ASSERT(QueueWithinBound, queue_count <= QueuePtrW'(QueueBound))
   `NBF_ASSERT(SwapPtrInQueue, (swap_ptr_q - head_q) <= queue_count)
   `NBF_ASSERT(FetchPtrInQueue, (fetch_ptr_q - head_q) <= queue_count)
@@ -663,13 +678,13 @@ module nbf_line_ctrl
 `ifndef SYNTHESIS
   // Each queued line leaves as its record by w0 + L + LAG + 2, and the second record of a
   // split entry one period later. A retired entry has no w0 and leaves in the next period.
-  for (genvar i = 0; i < LineQueueDepth; i++) begin : g_line_age
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_line_age
     logic queued;
     logic [WidxW:0] age;
     logic [WidxW:0] age_limit;
     assign queued = {1'b0, queue_idx_t'(QueueIdxW'(i) - head_idx)} < queue_count;
     assign age = {1'b0, period_i - queue_q[i].w0};
-    assign age_limit = (WidxW + 1)'(Lag + 2) + (WidxW + 1)'(queue_q[i].cfg.length) +
+    assign age_limit = (WidxW + 1)'(LAG + 2) + (WidxW + 1)'(queue_q[i].cfg.length) +
                        (WidxW + 1)'(u_records.split_q && (queue_idx_t'(i) == head_idx));
     `NBF_ASSERT(LineRecordInTime,
                 (queued && !queue_q[i].status.flags.missing_trigger) |-> (age <= age_limit))

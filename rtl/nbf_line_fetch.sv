@@ -7,7 +7,10 @@
 // time, its result is matched by tag, and a good table waits here for its swap.
 module nbf_line_fetch
   import nbf_pkg::*;
-(
+#(
+    parameter int unsigned LAG = Lag,
+    parameter int unsigned GAP = Gap
+) (
     input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertion macro samples the reset synchronously in disable iff
@@ -61,6 +64,8 @@ module nbf_line_fetch
   // fetch can run at most this many lines ahead and then waits for a trigger or retirement
   localparam int unsigned PendDepth = 4;
   localparam int unsigned PendCountW = $clog2(PendDepth + 1);
+  // Table words that can still arrive before the swap, CancelWords of the package
+  localparam int unsigned CancelLimit = 2 * (LAG - GAP);
 
   typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
 
@@ -223,7 +228,7 @@ module nbf_line_fetch
 
         // Too little time left before the swap to finish the fetch
         early_cancel = pend_head.valid && !pend_head.decided && running_d && (age_q == 2'd3) &&
-                       tf_hdr_seen_i && (tf_remaining_i > WordsW'(CancelWords));
+                       tf_hdr_seen_i && (tf_remaining_i > WordsW'(CancelLimit));
         if (early_cancel) begin
           running_d   = 1'b0;
           tf_cancel_d = 1'b1;

@@ -9,8 +9,11 @@
 module nbf_line_timing
   import nbf_pkg::*;
 #(
-    parameter int unsigned NCH   = 64,
-    parameter int unsigned SlotW = 5
+    parameter int unsigned NCH     = 64,
+    parameter int unsigned SlotW   = 5,
+    parameter int unsigned LAG     = Lag,
+    parameter int unsigned GAP     = Gap,
+    parameter int unsigned MAX_LEN = MaxLen
 ) (
     input  logic                      clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -59,7 +62,7 @@ module nbf_line_timing
 
   localparam int unsigned RunW = LenW + 1;
   localparam int unsigned DrainW = 6;
-  localparam logic [AgeW-1:0] InvalidAge = AgeW'(Lag - Gap);
+  localparam logic [AgeW-1:0] InvalidAge = AgeW'(LAG - GAP);
 
   line_timing_t lt_q, lt_d;
   logic [SlotW-1:0] swap_slot_q, swap_slot_d;
@@ -158,7 +161,7 @@ module nbf_line_timing
         close            = 1'b1;
         close_valid_line = 1'b1;
         close_slot       = run_slot_q;
-        close_age        = AgeW'(Lag) + AgeW'(lt_q.n);
+        close_age        = AgeW'(LAG) + AgeW'(lt_q.n);
         close_first      = act_cfg_q.first;
         close_width      = act_cfg_q.width;
         close_clamped    = run_clamp_q;
@@ -180,8 +183,8 @@ module nbf_line_timing
       end else if (run_valid_q) begin
         run_count_d = run_count_q + 1'b1;
       end
-      run_index = run_count_d - RunW'(Gap);
-      compute_next = run_valid_d && !lt_q.activate && (run_count_d >= RunW'(Gap)) &&
+      run_index = run_count_d - RunW'(GAP);
+      compute_next = run_valid_d && !lt_q.activate && (run_count_d >= RunW'(GAP)) &&
                      (run_index < RunW'(run_length_i));
       lt_d.start = lt_q.activate;
       if (compute_next) begin
@@ -243,8 +246,10 @@ module nbf_line_timing
   end
 
   nbf_line_window #(
-      .NCH  (NCH),
-      .SlotW(SlotW)
+      .NCH    (NCH),
+      .SlotW  (SlotW),
+      .LAG    (LAG),
+      .MAX_LEN(MAX_LEN)
   ) u_window (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),

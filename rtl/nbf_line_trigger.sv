@@ -6,7 +6,10 @@
 // whether a retirement has room and when a line takes the table index.
 module nbf_line_trigger
   import nbf_pkg::*;
-(
+#(
+    parameter int unsigned GAP     = Gap,
+    parameter int unsigned MAX_LEN = MaxLen
+) (
     input  logic                     clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertion macro samples the reset synchronously in disable iff
@@ -39,8 +42,8 @@ module nbf_line_trigger
 
   localparam int unsigned AddrLsb = 3;
   localparam int unsigned WatchdogW = 24;
-  localparam int unsigned QuietW = $clog2(Gap);
-  localparam logic [QuietW-1:0] QuietMin = QuietW'(Gap - 1);
+  localparam int unsigned QuietW = $clog2(GAP);
+  localparam logic [QuietW-1:0] QuietMin = QuietW'(GAP - 1);
 
   typedef logic [AxiAddrW-1:AddrLsb] table_addr_t;
 
@@ -127,8 +130,8 @@ module nbf_line_trigger
         // good, so the length is clamped to the legal range
         if (frame_i.cfg.length == '0) begin
           frame_d.cfg.length = LenW'(1);
-        end else if (frame_i.cfg.length > LenW'(MaxLen)) begin
-          frame_d.cfg.length = LenW'(MaxLen);
+        end else if (frame_i.cfg.length > LenW'(MAX_LEN)) begin
+          frame_d.cfg.length = LenW'(MAX_LEN);
         end
       end
       if (stop_i) begin
@@ -239,7 +242,7 @@ module nbf_line_trigger
 
   `NBF_ASSERT(
       FrameLengthLegal,
-      !frame_active_q || ((frame_q.cfg.length != '0) && (frame_q.cfg.length <= LenW'(MaxLen))))
+      !frame_active_q || ((frame_q.cfg.length != '0) && (frame_q.cfg.length <= LenW'(MAX_LEN))))
   `NBF_ASSERT(EventsAtTick, !(trig_event || retire_event) || phase_i)
   `NBF_ASSERT(OneEventPerTick, !(trig_event && retire_event))
   `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_take_i && !commit_i))

@@ -7,8 +7,10 @@
 module nbf_line_window
   import nbf_pkg::*;
 #(
-    parameter int unsigned NCH   = 64,
-    parameter int unsigned SlotW = 5
+    parameter int unsigned NCH     = 64,
+    parameter int unsigned SlotW   = 5,
+    parameter int unsigned LAG     = Lag,
+    parameter int unsigned MAX_LEN = MaxLen
 ) (
     input  logic             clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -149,6 +151,6 @@ module nbf_line_window
   `NBF_ASSERT(CloseAtTick, !close_i || phase_i)
   `NBF_ASSERT(CloseSlotFree, !(close_i && close_pending_q))
   `NBF_ASSERT(QueryInPhaseOne, !mask_query_q || phase_i)
-  `NBF_ASSERT(AgeFitsWindow, !close_i || (close_age_i <= AgeW'(Lag + MaxLen - 1)))
+  `NBF_ASSERT(AgeFitsWindow, !close_i || (close_age_i <= AgeW'(LAG + MAX_LEN - 1)))
 
 endmodule

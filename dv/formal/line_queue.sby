@@ -1,20 +1,23 @@
 # Line control at product size with 16 channels, with line timing and the window unit: the line
-# queue never holds more than 30 entries, and every queued line leaves as its end-of-line record
-# by w0 + L + LAG + 2 (the second record of a split entry one period later), for any register
+# queue never holds more than 30 entries, and every queued line leaves as its record by
+# w0 + L + LAG + 2 (the second record of a split entry one period later), for any register
 # value, trigger pattern, commit, stop, fetch result and mask input. The bound is not assumed.
 # The write index counts as the ingest makes it, and the lock drops only while the block is
 # disabled and idle. Whether a swap finds its table good, and the channel flags of the window
 # unit, are cut and left free, which only widens what is checked and leaves the table fetch out
 # of the proof. Unbounded proof by induction with the helper invariants of
-# nbf_line_queue_check, which also tie the registered fetch pick, write index and cut of line
-# control to the state they were taken from. The base case passes within seconds. The
-# induction step is undecided, since bitwuzla was still running after 28 minutes when the
-# 30-minute limit of run.sh stopped it. abc pdr proved 2 of the 705 assertion outputs in 10
-# minutes and was stopped. Checked one assertion at a time, with all 51 assumed in the cycle
-# before, 42 close within 150 seconds each and none gives a counterexample. The other nine
-# are the age and position bounds, which name every queue slot: the ages against the runs, of
-# a pending line and of a done line, the queue position, the two neighbour spacings and the
-# record age bounds. The record age bound alone was still open after 10 minutes.
+# nbf_line_queue_check, which also tie the registered fetch pick, write index, cut, copies of
+# the newest triggered line's w0 and length, and the registered swap test of every entry to
+# the state they were taken from. The harness takes LAG, GAP, MAX_LEN and the queue depth as
+# parameters, at the product values here; line_queue_small proves it at small values.
+#
+# The base case passes within seconds. The induction step is undecided. Without the helper
+# invariants of the cut copies and swap tests it failed after about 2 minutes at the neighbour
+# bound on age and length (b7d7ac2). With them, bitwuzla was still running after 42 minutes of
+# CPU time (76 minutes on a loaded machine, no time limit) and was stopped. Earlier, checked
+# one assertion at a time with all 51 assumed in the cycle before, 42 closed within 150
+# seconds each and none gave a counterexample. The other nine are the age and position bounds,
+# which name every queue slot.
 [options]
 mode prove
 depth 1

@@ -1,7 +1,14 @@
 // Proof harness: line queue bound and the age of every queued line
 module nbf_line_queue_check
   import nbf_pkg::*;
-(
+#(
+    // Line timing and queue depth of line control, the product values unless the proof sets
+    // smaller ones
+    parameter int unsigned LAG         = Lag,
+    parameter int unsigned GAP         = Gap,
+    parameter int unsigned MAX_LEN     = MaxLen,
+    parameter int unsigned QUEUE_DEPTH = LineQueueDepth
+) (
     input logic                       clk_i,
     input logic                       rst_ni,
     input logic                       enable_i,
@@ -26,18 +33,25 @@ module nbf_line_queue_check
 );
 
   localparam int unsigned Nch = 16;
-  localparam int unsigned QueueIdxW = $clog2(LineQueueDepth);
+  localparam int unsigned QueueIdxW = $clog2(QUEUE_DEPTH);
   localparam int unsigned QueuePtrW = QueueIdxW + 1;
-  localparam int unsigned QueueBound = 30;
+  // A non-empty line's last output, or its swap when it is invalid, comes at most
+  // LAG - GAP - 1 periods after the next trigger, the mask query takes two more periods and
+  // the entry leaves in the third. The next triggers of successive non-empty lines are at
+  // least GAP + 1 periods apart, so at most floor((LAG - GAP + 2) / (GAP + 1)) + 1 lines
+  // whose next trigger has come are still queued, and the newest line makes one more.
+  // That is 30 at the product values.
+  localparam int unsigned QueueBound = 2 + (LAG - GAP + 2) / (GAP + 1);
   localparam int unsigned SpanW = WidxW + 1;
-  localparam int unsigned QuietMin = Gap - 1;
+  localparam int unsigned QuietW = $clog2(GAP);
+  localparam int unsigned QuietMin = GAP - 1;
+  localparam logic [WidxW-1:0] SwapLead = WidxW'(LAG - GAP - 1);
 
   // Ages in sample periods since the trigger: swap, invalid close, and done of an invalid line
-  localparam logic [SpanW-1:0] SwapAge = SpanW'(Lag - Gap);
-  localparam logic [SpanW-1:0] InvalidClose = SpanW'(Lag - Gap + 1);
-  localparam logic [SpanW-1:0] InvalidMasks = SpanW'(Lag - Gap + 2);
-  localparam logic [SpanW-1:0] InvalidLast = SpanW'(Lag - Gap + 4);
-  localparam logic [SpanW-1:0] Spacing = SpanW'(Gap + 1);
+  localparam logic [SpanW-1:0] SwapAge = SpanW'(LAG - GAP);
+  localparam logic [SpanW-1:0] InvalidClose = SpanW'(LAG - GAP + 1);
+  localparam logic [SpanW-1:0] InvalidMasks = SpanW'(LAG - GAP + 2);
+  localparam logic [SpanW-1:0] Spacing = SpanW'(GAP + 1);
 
   logic started_q = 1'b0;
 
@@ -99,8 +113,12 @@ module nbf_line_queue_check
   logic [Nch-1:0] last_excl;
 
   nbf_line_ctrl #(
-      .NCH  (Nch),
-      .NBEAM(2)
+      .NCH        (Nch),
+      .NBEAM      (2),
+      .LAG        (LAG),
+      .GAP        (GAP),
+      .MAX_LEN    (MAX_LEN),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_line_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -173,17 +191,17 @@ module nbf_line_queue_check
   logic [QueueIdxW-1:0] tail_last;
   logic [QueuePtrW-1:0] swap_rel;
   logic split;
-  logic [QueueIdxW-1:0] rel[LineQueueDepth];
-  logic [LineQueueDepth-1:0] queued;
-  logic [LineQueueDepth-1:0] retired;
-  logic [LineQueueDepth-1:0] emptied;
-  logic [LineQueueDepth-1:0] triggered;
-  logic [LineQueueDepth-1:0] pending;
-  logic [LineQueueDepth-1:0] done;
-  logic [SpanW-1:0] age[LineQueueDepth];
-  logic [SpanW-1:0] len[LineQueueDepth];
-  logic [SpanW-1:0] missing[LineQueueDepth];
-  logic [SpanW-1:0] empties[LineQueueDepth];
+  logic [QueueIdxW-1:0] rel[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queued;
+  logic [QUEUE_DEPTH-1:0] retired;
+  logic [QUEUE_DEPTH-1:0] emptied;
+  logic [QUEUE_DEPTH-1:0] triggered;
+  logic [QUEUE_DEPTH-1:0] pending;
+  logic [QUEUE_DEPTH-1:0] done;
+  logic [SpanW-1:0] age[QUEUE_DEPTH];
+  logic [SpanW-1:0] len[QUEUE_DEPTH];
+  logic [SpanW-1:0] missing[QUEUE_DEPTH];
+  logic [SpanW-1:0] empties[QUEUE_DEPTH];
 
   assign count     = u_line_ctrl.queue_count;
   assign head_slot = u_line_ctrl.head_q[QueueIdxW-1:0];
@@ -192,7 +210,7 @@ module nbf_line_queue_check
   assign split     = u_line_ctrl.u_records.split_q;
 
   always_comb begin
-    for (int j = 0; j < LineQueueDepth; j++) begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       rel[j]       = QueueIdxW'(j) - head_slot;
       queued[j]    = {1'b0, rel[j]} < count;
       retired[j]   = u_line_ctrl.queue_q[j].status.flags.missing_trigger;
@@ -240,9 +258,9 @@ module nbf_line_queue_check
 
   // A triggered line that has swapped and is not done yet is in exactly one stage of line
   // timing: its swap period, its run, the close request, the mask query or the masks
-  logic [LineQueueDepth-1:0] staged;
+  logic [QUEUE_DEPTH-1:0] staged;
   always_comb begin
-    for (int j = 0; j < LineQueueDepth; j++) begin
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
       staged[j] = (lt_swap && (swap_slot == QueueIdxW'(j))) ||
                   (run_valid && (run_slot == QueueIdxW'(j))) ||
                   (close_pending && (close_slot == QueueIdxW'(j))) ||
@@ -255,7 +273,7 @@ module nbf_line_queue_check
   function automatic logic closing_at(input logic [SpanW-1:0] a, input logic [SpanW-1:0] l,
                                       input logic [SpanW-1:0] invalid_age,
                                       input int unsigned extra);
-    return (a == invalid_age) || (a == SpanW'(Lag + extra) + l);
+    return (a == invalid_age) || (a == SpanW'(LAG + extra) + l);
   endfunction
 
   logic [SpanW-1:0] done_wait;
@@ -282,7 +300,7 @@ module nbf_line_queue_check
 
       // Entry kinds: a retired line or a line made empty keeps an entry of its own only at the
       // head and only for the cycle before it leaves
-      for (int j = 0; j < LineQueueDepth; j++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (queued[j]) begin
           if (retired[j]) begin
             assert (!emptied[j] && done[j] && !pending[j] && (count == QueuePtrW'(1)) && !phase_q &&
@@ -291,18 +309,18 @@ module nbf_line_queue_check
           if (emptied[j]) begin
             assert (done[j] && !pending[j] && (rel[j] == '0) && (count == QueuePtrW'(2)) && !phase_q &&
                     (missing[j] == '0) && (empties[j] == '0));
-            assert (triggered[(j+1)%LineQueueDepth] && pending[(j+1)%LineQueueDepth] &&
-                    (age[(j+1)%LineQueueDepth] == SpanW'(1)));
+            assert (triggered[(j+1)%QUEUE_DEPTH] && pending[(j+1)%QUEUE_DEPTH] &&
+                    (age[(j+1)%QUEUE_DEPTH] == SpanW'(1)));
           end
         end
       end
 
       // Triggered lines: length, age and runs
-      for (int j = 0; j < LineQueueDepth; j++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (queued[j] && triggered[j]) begin
-          assert ((len[j] != '0) && (len[j] <= SpanW'(MaxLen)));
+          assert ((len[j] != '0) && (len[j] <= SpanW'(MAX_LEN)));
           assert (age[j] != '0);
-          assert ((missing[j] == '0) || (age[j] >= missing[j] + SpanW'(Gap)));
+          assert ((missing[j] == '0) || (age[j] >= missing[j] + SpanW'(GAP)));
           assert ((empties[j] == '0) || (age[j] >= empties[j] + Spacing));
           if (pending[j]) begin
             assert (!done[j] && (age[j] <= SwapAge - 1'b1));
@@ -319,7 +337,7 @@ module nbf_line_queue_check
           if (done[j]) begin
             assert (rel[j] == '0);
             assert ((age[j] == InvalidMasks + done_wait) ||
-                    (age[j] == SpanW'(Lag + 1) + len[j] + done_wait));
+                    (age[j] == SpanW'(LAG + 1) + len[j] + done_wait));
           end
 
           // Queue position: every triggered line is at least GAP + 1 periods older than the next
@@ -327,16 +345,19 @@ module nbf_line_queue_check
         end
       end
 
-      // Neighbours: trigger spacing, done and swap order
-      for (int j = 0; j < LineQueueDepth; j++) begin
+      // Neighbours: trigger spacing, done and swap order. A line that is not older than the
+      // next one by its length plus GAP is an invalid line that was done before the next
+      // trigger could cut it, and it is named by the age of its masks rather than by a bound
+      // on its age, which at small GAP would also admit a valid line of length 1
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (queued[j] && ({1'b0, rel[j]} + 1'b1 < count) && triggered[j] &&
-            triggered[(j+1)%LineQueueDepth]) begin
-          assert (age[j] >= age[(j+1)%LineQueueDepth] + Spacing);
-          assert ((age[j] >= age[(j+1)%LineQueueDepth] + len[j] + SpanW'(Gap) + empties[j]) ||
-                  (done[j] && (age[j] <= InvalidLast)));
-          assert (done[j] || !done[(j+1)%LineQueueDepth]);
+            triggered[(j+1)%QUEUE_DEPTH]) begin
+          assert (age[j] >= age[(j+1)%QUEUE_DEPTH] + Spacing);
+          assert ((age[j] >= age[(j+1)%QUEUE_DEPTH] + len[j] + SpanW'(GAP) + empties[j]) ||
+                  (done[j] && (age[j] == InvalidMasks + done_wait)));
+          assert (done[j] || !done[(j+1)%QUEUE_DEPTH]);
           if (rel[j] == '0) begin
-            assert (age[(j+1)%LineQueueDepth] <= SpanW'(Lag - Gap + 3));
+            assert (age[(j+1)%QUEUE_DEPTH] <= SpanW'(LAG - GAP + 3));
           end
         end
       end
@@ -352,11 +373,11 @@ module nbf_line_queue_check
       if (run_valid) begin
         assert (queued[run_slot] && triggered[run_slot] && !pending[run_slot] && !done[run_slot] &&
                 (age[run_slot] == SwapAge + SpanW'(run_count)) && (run_count != '0) &&
-                (age[run_slot] <= SpanW'(Lag - 1) + len[run_slot]));
-        assert (lt_compute == (run_count >= WidxW'(Gap)));
+                (age[run_slot] <= SpanW'(LAG - 1) + len[run_slot]));
+        assert (lt_compute == (run_count >= WidxW'(GAP)));
         if (lt_compute) begin
-          assert (lt_n == IdxW'(run_count - WidxW'(Gap)));
-          assert (lt_last == (SpanW'(run_count - WidxW'(Gap)) + 1'b1 == len[run_slot]));
+          assert (lt_n == IdxW'(run_count - WidxW'(GAP)));
+          assert (lt_last == (SpanW'(run_count - WidxW'(GAP)) + 1'b1 == len[run_slot]));
         end
         assert (!(close_pending && (close_slot == run_slot)));
         assert (!((query || masks_valid) && (query_slot == run_slot)));
@@ -390,22 +411,22 @@ module nbf_line_queue_check
       end else if (count != '0) begin
         assert (done[tail_last]);
       end
-      if (u_line_ctrl.u_trigger.quiet_q != 4'(QuietMin)) begin
+      if (u_line_ctrl.u_trigger.quiet_q != QuietW'(QuietMin)) begin
         assert (u_line_ctrl.last_trig_valid_q &&
                 (newest_age == SpanW'(u_line_ctrl.u_trigger.quiet_q) + 1'b1));
       end else if (u_line_ctrl.last_trig_valid_q) begin
-        assert (newest_age >= SpanW'(Gap));
+        assert (newest_age >= SpanW'(GAP));
       end
 
       // Lengths that new lines take
       if (u_line_ctrl.u_trigger.frame_active_q) begin
         assert ((u_line_ctrl.u_trigger.frame_q.cfg.length != '0) &&
-                (u_line_ctrl.u_trigger.frame_q.cfg.length <= LenW'(MaxLen)));
+                (u_line_ctrl.u_trigger.frame_q.cfg.length <= LenW'(MAX_LEN)));
       end
       for (int i = 0; i < 4; i++) begin
         if (u_line_ctrl.u_fetch.pend_q[i].valid) begin
           assert ((u_line_ctrl.u_fetch.pend_q[i].cfg.length != '0) &&
-                  (u_line_ctrl.u_fetch.pend_q[i].cfg.length <= LenW'(MaxLen)));
+                  (u_line_ctrl.u_fetch.pend_q[i].cfg.length <= LenW'(MAX_LEN)));
         end
       end
 
@@ -413,6 +434,20 @@ module nbf_line_queue_check
       if (locked_q && phase_q) begin
         assert (tick_period == period_q);
         assert (cut_current);
+      end
+
+      // The cut works from copies of the newest triggered line's w0 and length
+      if (u_line_ctrl.last_trig_valid_q) begin
+        assert (u_line_ctrl.cut_w0_q == u_line_ctrl.queue_q[u_line_ctrl.cut_idx].w0);
+        assert (u_line_ctrl.cut_length_q == u_line_ctrl.queue_q[u_line_ctrl.cut_idx].cfg.length);
+      end
+
+      // The swap test of every entry, registered in phase 0, matches the entry and the period at
+      // the tick, since entries change their w0 and swap flag only at a tick
+      if (locked_q && phase_q) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          assert (u_line_ctrl.swap_ready_q[j] == (pending[j] && (age[j] >= SpanW'(SwapLead))));
+        end
       end
 
       // A valid pick is what the pick logic gives for the state now, so a descriptor that an
@@ -434,12 +469,12 @@ module nbf_line_queue_check
 
       // Age of every queued line: its own record is sent by w0 + L + LAG + 2, and the second
       // record of a split entry one period later
-      for (int j = 0; j < LineQueueDepth; j++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
         if (queued[j] && !retired[j]) begin
           if (split && (rel[j] == '0)) begin
-            assert (age[j] <= SpanW'(Lag + 3) + len[j]);
+            assert (age[j] <= SpanW'(LAG + 3) + len[j]);
           end else begin
-            assert (age[j] <= SpanW'(Lag + 2) + len[j]);
+            assert (age[j] <= SpanW'(LAG + 2) + len[j]);
           end
         end
       end

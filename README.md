@@ -99,7 +99,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of `rtl/` | 99.5 % of lines (382 of 384) and 99.0 % of branches (681 of 688) over the 93 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
-| Formal proofs | 13 of 14 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). The record proof at product size is split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before: `dv/formal/run.sh` on the four passed in 164 to 174 s each side by side (175 s, 290 s of CPU) while the former single `line_records` took 516 s beside them (399 s of CPU) on a machine with a load of 12, and 432 s alone on a quiet one. `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
+| Formal proofs | 14 of 15 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order (at product size, split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before), the line queue bound and the time from a trigger or retirement to its record at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`: at most 4 entries, every record within 16 periods), sample memory writes and reads (bounded at 80 cycles). `make formal` on this tree with other work on the machine (load 7 to 20) passed those 14, `line_records_0` to `_3` in 162 to 171 s each and `line_queue_small` in 83 s, and stopped `line_queue` (the bound of 30 and the record time at product size) at its 30-minute limit with the base case passed; it is listed in `dv/formal/known_failures.txt`. The single `line_records` that the four replace took 432 s alone on a quiet machine, 516 s beside them at a load of 12 (the four: 164 to 174 s, 290 s of CPU together) and 1,541 s in `.ci/run` on `b7d7ac2`| `make formal` |
 | Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
@@ -132,7 +132,7 @@ commit `b7d7ac2`, which has them.
 | Layout | Six of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator, the sample memory (with its two 2P macros and their power grid) and the summation pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries. That run was in detailed routing when the results were written down. The earlier runs showed the failing paths that the swap test, the cut copies and the fetch pointer changes of `6f8810f` removed. At 41,915 cells after synthesis the unit is also above the 40,000 cells of a layout unit. The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) met setup (+0.275 ns) and hold (+0.201 ns) after global routing in both of its runs, but detailed routing did not finish in either (30,524 violations after the first iteration of the second run). The table fetch failed global routing with congestion next to its eight 1P macros at the platform's placement density, and its second run at a density of 0.40 was stopped in global routing at a weighted congestion of 1.77, so it has no timing figure after placement. These misses are listed after two or more attempts each. The figures are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. Since line control keeps copies of the newest triggered line's `w0` and length and a registered swap test per entry, the induction step fails after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`, 448 s, base case passed), because the harness has no helper invariant for those registers yet. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
+| Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut, the copies of the newest triggered line's `w0` and length and the registered swap test of every entry to the state they were taken from. Without the last two it failed after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`). With them, bitwuzla was still running after 42 minutes of CPU time (76 minutes on a loaded machine, no limit), and `make formal` stopped it at 1,800 s with the base case passed. Before those two invariants, abc pdr proved 2 of 705 assertion outputs in 10 minutes, and checked one at a time with all assumed in the cycle before, 42 of the 51 assertions closed within 150 seconds each; the nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods; `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. `line_queue` is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the product bound rests on its derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
 | Product-size synthesis | The product-size figure is from commit `b768dc6`. A run on `8743ff3` finished synthesis in 65 minutes, but its timing had not finished after 2 hours 10 minutes on a loaded machine and was stopped. The reduced build and the layouts of the units are from later commits, as their rows say. |
 | Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
@@ -147,4 +147,4 @@ commit `b7d7ac2`, which has them.
 | Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` on a clean clone with an empty HOME took 25 minutes 52 seconds (commit `b7d7ac2`) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,541 s of that run, close to its limit of 1,800 s in `run.sh`, so it set the run time. It has since been split into four proofs that each take under 3 minutes on a machine with a load of 12. The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
+| CI run time | `.ci/run` on a clean clone with an empty HOME took 25 minutes 52 seconds (commit `b7d7ac2`) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and `line_records` took 1,541 s of that run, close to its limit of 1,800 s in `run.sh`, so it set the run time. It has since been split into four proofs that each take under 3 minutes on a machine with a load of 12. `line_queue`, which failed after 448 s in that run, now has the helper invariants it lacked and runs to its limit in every `make formal`, so it sets the length of the proofs instead (1,800 s on this tree, the other 14 done within 250 s). The testbench builds of both sizes run at once, the coverage build is optimized, and the product-size mutant copies of m04 and m13 start first. Most of the mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
