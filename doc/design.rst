@@ -310,6 +310,72 @@ at ``tf_result_i`` after clock tree synthesis (-0.20 ns) and at ``period_i``
 into ``cut_q`` after global routing (-0.29 ns).
 ``nbf_line_trigger`` registers ``WATCHDOG - 1`` and whether ``WATCHDOG`` is 0
 in the same way, so a write to ``WATCHDOG`` takes effect one cycle later.
+The write index part of the trigger permission (index not 0, or past the
+first period of the lock) is registered every cycle as ``index_ok_q``, and the
+tick takes it from the copy made in phase 0 (``IndexOkHeldAtTick``). The
+index holds through the sample period and ``past_first_q`` changes only at a
+tick or while unlocked, so the copy is exact. ``ENABLE`` and the lock stay
+live at the tick, because a ``CTRL`` write can land between phase 0 and the
+tick, and they reach the tick at the depth of ``phase_i``, ``commit_i`` and
+``stop_i``. This came from the layout run on ``6f8810f``, whose worst path
+after global routing (-0.081 ns) ran from ``period_i`` through the
+permission into the queue entries.
+
+Read ports of the queue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every read of a queue entry by a pointer is a 32-way multiplexer per bit, so
+line control keeps their number down where the schedule allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Index
+     - Reads
+   * - fetch
+     - ``fetch_ptr_q``, every cycle
+     - table open, line number, settings and table address for the pick
+   * - line
+     - ``swap_ptr_q`` when its entry's swap test is set, else the running
+       line's slot
+     - line number, ``w0``, settings and table flags of the swapping line, or
+       the running line's length. At a tick with a swap no run goes on into
+       the next period, because the running line's last compute comes at the
+       latest in the period before the swap period (``SwapEndsRun``). Line
+       timing reads either only at the tick, so the select leaves out the
+       phase
+   * - near
+     - the head in phase 0, the newest entry at the tick
+     - line number, done and status. The records read the head in phase 0
+       only, and the retirement, the cut and the empty line read the newest
+       entry at the tick only. The newest triggered line is the newest entry
+       whenever there is one (``LastTriggerAtTail``). The select is
+       ``tick_q``, which loads the inverse of ``phase_i`` and equals it in
+       every cycle but the first of a lock, when the queue is empty
+       (``PhaseCopyMatches``), so the input budget of ``phase_i`` stays out of
+       the port
+   * - before the newest
+     - ``tail_q - 2``, at the tick
+     - the empty run and its ``TX_SKIPPED``, where an empty line joins
+   * - swap flag
+     - ``swap_ptr_q``
+     - the swap flag, one bit, for the pointer steps in every cycle
+
+The empty merge reads the entry before the newest one (``tail_q - 2``) on a
+port of its own, because a copy of its run would be a register that the
+``line_records`` proof knows nothing about. For the same reason the record,
+the retired run and the empty run also check ``tick_q`` for their side of the
+near port, and the empty run checks that the newest triggered line is the
+newest entry, which changes nothing in a reachable state. A cut marks its
+line ``ABORTED`` at once, and the
+window close of an invalid line clears the flag again, so no cut bit is read
+at the window close. The swap test of each entry compares its ``w0`` with the
+one ``w0`` that swaps now (``period_i - (LAG - GAP - 1)``), because a pending
+line swaps at exactly that age and is never older, so the entries share one
+subtractor (``SwapReadyAtTick`` checks the test against the age at every
+tick). A result for the swapping line in the cycle of its swap is taken from
+the fetch result instead of the next state of the queue.
 
 Formal proofs
 -------------

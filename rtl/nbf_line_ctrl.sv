@@ -103,7 +103,6 @@ module nbf_line_ctrl
     line_cfg_t cfg;
     table_addr_t addr;
     entry_status_t status;
-    logic cut;
     logic swap_pending;
     logic table_open;
     logic done;
@@ -136,8 +135,12 @@ module nbf_line_ctrl
   // Swap test of every entry
   // Entries change their w0 and swap flag only at a tick, so each entry's swap test is made
   // in phase 0 and registered. The tick then selects one bit by swap_ptr_q instead of muxing
-  // w0 into a subtractor on the way to the fetch start.
+  // w0 into a subtractor on the way to the fetch start. A pending line swaps at the tick of
+  // age LAG - GAP - 1 and is never older, so the test compares w0 with the one w0 that swaps
+  // now, which takes one subtractor instead of one per entry (SwapReadyAtTick checks it
+  // against the age test at every tick).
   logic [LineQueueDepth-1:0] swap_ready_q, swap_ready_d;
+  logic [WidxW-1:0] swap_w0_now;
 
   // Line queue
   entry_t queue_q[LineQueueDepth];
@@ -152,6 +155,8 @@ module nbf_line_ctrl
   queue_ptr_t fetch_next[2];
   logic result_step;
   logic last_trig_valid_q, last_trig_valid_d;
+  // Pointer of the newest triggered line, which is always the newest entry while it is valid
+  // (LastTriggerAtTail), so its reads come from the newest entry
   queue_ptr_t last_trig_ptr_q, last_trig_ptr_d;
   logic [LineW-1:0] next_line;
 
@@ -177,8 +182,14 @@ module nbf_line_ctrl
   logic result_match;
   logic line_empty;
   logic empty_merge;
+  // What a trigger at this tick would do to the newest line, from registers only
+  logic cut_early;
+  logic merge_ready;
+  queue_ptr_t trig_ptr;
   logic retire_merge;
   logic push_open;
+  logic result_write;
+  logic swap_rejected;
   logic early_cancel;
   table_errors_t retire_errors;
   logic [WidxW-1:0] since_trigger;
@@ -192,9 +203,20 @@ module nbf_line_ctrl
   queue_idx_t swap_idx;
   queue_idx_t fetch_idx;
   queue_idx_t cut_idx;
+  // One read port for the head entry in phase 0 and the newest entry at the tick, selected by
+  // the phase of the next cycle as registered here (PhaseCopyMatches)
+  logic tick_q;
+  queue_idx_t near_idx;
+  logic [LineW-1:0] near_line;
+  logic near_done;
+  entry_status_t near_status;
   logic [LineW-1:0] swap_line;
   logic [WidxW-1:0] swap_w0;
+  line_cfg_t swap_cfg;
+  logic swap_table_error;
   logic swap_pending;
+  // The swapping line and the running line share a read port
+  queue_idx_t line_idx;
   logic [LineW-1:0] cut_line;
   // Copies of the newest triggered line's w0 and length, written at its push, keep the
   // queue mux out of the cut arithmetic
@@ -224,24 +246,65 @@ module nbf_line_ctrl
   assign swap_idx = swap_ptr_q[QueueIdxW-1:0];
   assign fetch_idx = fetch_ptr_q[QueueIdxW-1:0];
   assign cut_idx = last_trig_ptr_q[QueueIdxW-1:0];
-  assign swap_line = queue_q[swap_idx].line_no;
-  assign swap_w0 = queue_q[swap_idx].w0;
   assign swap_pending = queue_q[swap_idx].swap_pending;
-  assign cut_line = queue_q[cut_idx].line_no;
-  assign cut_done = queue_q[cut_idx].done;
+
+  // Swapping and running line share a read port
+  // The running line's last compute comes at the latest in the period before the next line's
+  // swap period, so at a tick with a swap no run goes on into the next period and line timing
+  // has no use for the running line's length (SwapEndsRun). The port serves the swapping line
+  // at such a tick and the running line otherwise. The select is the swap test of the tick
+  // without the phase, which line timing reads only at the tick.
+  assign line_idx   = ((swap_ptr_q != tail_q) && swap_ready_q[swap_idx]) ? swap_idx : run_slot;
+  assign swap_line  = queue_q[line_idx].line_no;
+  assign swap_w0    = queue_q[line_idx].w0;
+  assign swap_cfg   = queue_q[line_idx].cfg;
+  assign swap_table_error = queue_q[line_idx].status.flags.table_crc ||
+                            queue_q[line_idx].status.flags.table_axi ||
+                            queue_q[line_idx].status.flags.table_format;
+
+  // Head and newest entry share a read port
+  // The records read the head entry in phase 0 only. The retirement, the cut and the empty line
+  // read the newest entry at the tick only, so the port serves the head in phase 0 and the
+  // newest entry in phase 1. The select comes from tick_q, which loads the inverse of phase_i
+  // and so equals it in every cycle but the first one of a lock, where the ingest holds phase
+  // 0 for a second cycle. The queue is empty then, so neither side reads an entry, and the
+  // input budget of phase_i stays out of the port. The record, the retired run and the empty
+  // run, which move line numbers, also wait for tick_q to show their side of the port, which
+  // changes nothing while it equals phase_i and keeps the line numbers right when it does not.
+  assign near_idx = tick_q ? tail_last_idx : head_idx;
+  assign near_line = queue_q[near_idx].line_no;
+  assign near_done = queue_q[near_idx].done;
+  assign near_status = queue_q[near_idx].status;
+
+  assign cut_line = near_line;
+  assign cut_done = near_done;
 
   // The newest line has no runs until a retirement or a later empty line joins it
-  assign cut_folded = |{queue_q[cut_idx].status.missing_run, queue_q[cut_idx].status.empty_run};
+  assign cut_folded = |{near_status.missing_run, near_status.empty_run};
 
   // Retirements wait while there is neither a run to join nor a free entry
-  assign retire_merge = (queue_count != '0) && (queue_q[tail_last_idx].status.empty_run == '0) &&
-                        (queue_q[tail_last_idx].status.missing_run != RepMax);
+  assign retire_merge = tick_q && (queue_count != '0) && (near_status.empty_run == '0) &&
+                        (near_status.missing_run != RepMax);
   assign retire_room = retire_merge || (queue_count < QueuePtrW'(LineQueueDepth));
 
   // Events that the fetch schedule reads as well
   assign swap_due = phase_i && (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
-  assign line_empty = phase_i && trig_event && last_trig_valid_q && !cut_done && cut_q.early &&
-                      cut_q.empty;
+  assign line_empty = phase_i && trig_event && cut_early && cut_q.empty;
+
+  // A trigger's cut, empty line and entry, worked out ahead of the trigger
+  // All of it comes from registers, so the trigger, which depends on the late ENABLE, lock,
+  // commit and stop inputs, only gates the writes at the end.
+  assign cut_early = last_trig_valid_q && !cut_done && cut_q.early;
+  assign merge_ready = tick_q && (last_trig_ptr_q == tail_q - 1'b1) && cut_early && cut_q.empty &&
+                       !cut_folded && (queue_count >= QueuePtrW'(2)) &&
+                       (queue_q[tail_prev_idx].status.empty_run != RepMax);
+  assign trig_ptr = merge_ready ? tail_q - 1'b1 : tail_q;
+
+  // A table result for the swapping line in the same cycle counts as its flags at the swap
+  assign result_write = result_match && (fetch_ptr_q != tail_q);
+  assign swap_rejected = (result_write && (fetch_idx == swap_idx)) ?
+      (tf_result_i.err_crc || tf_result_i.err_axi || tf_result_i.err_format) :
+      swap_table_error;
 
   // A retirement cancels an untriggered fetch only while the fetch pointer, after a swap in the
   // same cycle, is at the tail
@@ -268,9 +331,11 @@ module nbf_line_ctrl
     if (window_done) begin
       queue_d[window_slot].status.flags.channel_sat   = window_channel_sat;
       queue_d[window_slot].status.flags.channel_fault = window_channel_fault;
+      // The cut marked its line ABORTED, which holds only for a line with output
       if (window_valid_line) begin
         queue_d[window_slot].status.flags.delay_clamped = window_clamped;
-        queue_d[window_slot].status.flags.aborted = queue_q[window_slot].cut;
+      end else begin
+        queue_d[window_slot].status.flags.aborted = 1'b0;
       end
       queue_d[window_slot].done = 1'b1;
       if (last_trig_valid_q && (cut_idx == window_slot)) begin
@@ -284,7 +349,7 @@ module nbf_line_ctrl
     end
 
     // Fetch result of a queued line
-    if (result_match && (fetch_ptr_q != tail_q)) begin
+    if (result_write) begin
       queue_d[fetch_idx].table_open                = 1'b0;
       queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
       queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
@@ -297,9 +362,7 @@ module nbf_line_ctrl
       if (swap_due) begin
         queue_d[swap_idx].swap_pending = 1'b0;
         queue_d[swap_idx].table_open   = 1'b0;
-        if (!swap_good && !(queue_d[swap_idx].status.flags.table_crc ||
-                            queue_d[swap_idx].status.flags.table_axi ||
-                            queue_d[swap_idx].status.flags.table_format)) begin
+        if (!swap_good && !swap_rejected) begin
           queue_d[swap_idx].status.flags.table_not_ready = 1'b1;
         end
         for (int k = 0; k < 2; k++) begin
@@ -313,21 +376,19 @@ module nbf_line_ctrl
       // Trigger
       if (trig_event) begin
         // Cut the newest triggered line
-        if (last_trig_valid_q && !cut_done && cut_q.early && !cut_q.empty) begin
-          queue_d[cut_idx].cfg.length = cut_q.length;
-          queue_d[cut_idx].cut        = 1'b1;
+        push_ptr = trig_ptr;
+        if (cut_early && !cut_q.empty) begin
+          queue_d[cut_idx].cfg.length           = cut_q.length;
+          queue_d[cut_idx].status.flags.aborted = 1'b1;
         end
 
         // An empty line joins the entry before it
         if (line_empty) begin
-          empty_merge = (last_trig_ptr_q == tail_q - 1'b1) && !cut_folded &&
-                        (queue_count >= QueuePtrW'(2)) &&
-                        (queue_q[tail_prev_idx].status.empty_run != RepMax);
+          empty_merge = merge_ready;
           if (empty_merge) begin
             queue_d[tail_prev_idx].status.empty_run = queue_q[tail_prev_idx].status.empty_run + 1'b1;
             queue_d[tail_prev_idx].status.empty_skipped = queue_q[tail_prev_idx].status.empty_skipped |
                                                           cut_skip_q;
-            push_ptr = tail_q - 1'b1;
             if (swap_ptr_d == tail_q) begin
               swap_ptr_d = push_ptr;
             end
@@ -401,11 +462,11 @@ module nbf_line_ctrl
 
         // A run has one set of table flags, so it keeps only those that all its lines share
         if (retire_merge) begin
-          queue_d[tail_last_idx].status.missing_run = queue_q[tail_last_idx].status.missing_run + 1'b1;
-          if (queue_q[tail_last_idx].status.missing_run == '0) begin
+          queue_d[tail_last_idx].status.missing_run = near_status.missing_run + 1'b1;
+          if (near_status.missing_run == '0) begin
             queue_d[tail_last_idx].status.missing_errors = retire_errors;
           end else begin
-            queue_d[tail_last_idx].status.missing_errors = queue_q[tail_last_idx].status.missing_errors & retire_errors;
+            queue_d[tail_last_idx].status.missing_errors = near_status.missing_errors & retire_errors;
           end
         end else begin
           new_entry.line_no                      = next_line;
@@ -440,9 +501,11 @@ module nbf_line_ctrl
     fetch_ptr_d = result_step ? fetch_next[1] : fetch_next[0];
   end
 
+  assign swap_w0_now = period_i - SwapLead;
+
   always_comb begin
     for (int i = 0; i < LineQueueDepth; i++) begin
-      swap_ready_d[i] = queue_q[i].swap_pending && ((period_i - queue_q[i].w0) >= SwapLead);
+      swap_ready_d[i] = queue_q[i].swap_pending && (queue_q[i].w0 == swap_w0_now);
     end
   end
 
@@ -464,6 +527,7 @@ module nbf_line_ctrl
       cut_w0_q          <= '0;
       cut_length_q      <= '0;
       cut_skip_q        <= 1'b0;
+      tick_q            <= 1'b0;
       cut_q             <= '0;
       queue_q           <= '{default: '0};
       head_q            <= '0;
@@ -481,6 +545,7 @@ module nbf_line_ctrl
         cut_skip_q   <= trig_skip;
       end
       cut_q             <= cut_d;
+      tick_q            <= !phase_i;
       queue_q           <= queue_d;
       head_q            <= head_d;
       tail_q            <= tail_d;
@@ -563,13 +628,14 @@ module nbf_line_ctrl
       .tf_cancel_o        (tf_cancel_o)
   );
 
-  assign head_ready = (head_q != tail_q) && queue_q[head_idx].done;
+  // The records take the head entry in phase 0, when the shared port serves it
+  assign head_ready = (head_q != tail_q) && !tick_q && near_done;
 
   always_comb begin
     head_missing_flags              = '0;
-    head_missing_flags.table_crc    = queue_q[head_idx].status.missing_errors.crc;
-    head_missing_flags.table_axi    = queue_q[head_idx].status.missing_errors.axi;
-    head_missing_flags.table_format = queue_q[head_idx].status.missing_errors.format;
+    head_missing_flags.table_crc    = near_status.missing_errors.crc;
+    head_missing_flags.table_axi    = near_status.missing_errors.axi;
+    head_missing_flags.table_format = near_status.missing_errors.format;
   end
 
   nbf_line_records #(
@@ -579,12 +645,12 @@ module nbf_line_ctrl
       .rst_ni              (rst_ni),
       .phase_i             (phase_i),
       .head_ready_i        (head_ready),
-      .head_line_i         (queue_q[head_idx].line_no),
-      .head_flags_i        (queue_q[head_idx].status.flags),
-      .head_missing_i      (queue_q[head_idx].status.missing_run),
+      .head_line_i         (near_line),
+      .head_flags_i        (near_status.flags),
+      .head_missing_i      (near_status.missing_run),
       .head_missing_flags_i(head_missing_flags),
-      .head_empty_i        (queue_q[head_idx].status.empty_run),
-      .head_empty_skipped_i(queue_q[head_idx].status.empty_skipped),
+      .head_empty_i        (near_status.empty_run),
+      .head_empty_skipped_i(near_status.empty_skipped),
       .queue_empty_i       (head_q == tail_q),
       .next_line_i         (next_line),
       .pop_o               (head_pop),
@@ -607,9 +673,9 @@ module nbf_line_ctrl
       .swap_slot_i         (swap_idx),
       .swap_line_i         (swap_line),
       .swap_w0_i           (swap_w0),
-      .swap_cfg_i          (queue_q[swap_idx].cfg),
+      .swap_cfg_i          (swap_cfg),
       .run_slot_o          (run_slot),
-      .run_length_i        (queue_q[run_slot].cfg.length),
+      .run_length_i        (swap_cfg.length),
       .rec_valid_i         (stage_valid),
       .rec_i               (stage_rec),
       .lt_o                (lt_o),
@@ -666,7 +732,7 @@ module nbf_line_ctrl
   `NBF_ASSERT(PeriodHeldAtTick, !(phase_i && locked_i) || (period_q == period_i))
   `NBF_ASSERT(SwapReadyAtTick,
               !(phase_i && (swap_ptr_q != tail_q)) ||
-              (swap_ready_q[swap_idx] == (swap_pending && ((period_q - swap_w0) >= SwapLead))))
+              (swap_ready_q[swap_idx] == (swap_pending && ((period_q - queue_q[swap_idx].w0) >= SwapLead))))
   `NBF_ASSERT(CutCopyMatches,
               !last_trig_valid_q ||
               ((cut_w0_q == queue_q[cut_idx].w0) && (cut_length_q == queue_q[cut_idx].cfg.length) &&
@@ -695,9 +761,11 @@ module nbf_line_ctrl
 
   `NBF_ASSERT(
       RunErrorsNeedRun,
-      !head_ready || (queue_q[head_idx].status.missing_run != '0) || (queue_q[head_idx].status.missing_errors == '0))
+      (head_q == tail_q) || !queue_q[head_idx].done || (queue_q[head_idx].status.missing_run != '0) || (queue_q[head_idx].status.missing_errors == '0))
   `NBF_ASSERT(EmptySkipNeedsRun,
-              !head_ready || (queue_q[head_idx].status.empty_run != '0) || !queue_q[head_idx].status.empty_skipped)
+              (head_q == tail_q) || !queue_q[head_idx].done || (queue_q[head_idx].status.empty_run != '0) || !queue_q[head_idx].status.empty_skipped)
+  `NBF_ASSERT(LastTriggerAtTail, !last_trig_valid_q || (last_trig_ptr_q == tail_q - 1'b1))
+  `NBF_ASSERT(PhaseCopyMatches, (head_q == tail_q) || (tick_q == phase_i))
   `NBF_ASSERT(TailRunsEmptyFree,
               (queue_count == '0) || (queue_q[tail_last_idx].status.empty_run == '0))
 

@@ -115,7 +115,8 @@ module nbf_line_records
 `endif
 
   `NBF_ASSERT(StageConsumed, !(!phase_i && stage_valid_q))
-  `NBF_ASSERT(SplitHasRuns, !split_q || ((head_missing_i != '0) && (head_empty_i != '0)))
-  `NBF_ASSERT(SplitHeadWaits, !split_q || head_ready_i)
+  // Line control shows the head entry in phase 0 only
+  `NBF_ASSERT(SplitHasRuns, !split_q || phase_i || ((head_missing_i != '0) && (head_empty_i != '0)))
+  `NBF_ASSERT(SplitHeadWaits, !split_q || phase_i || head_ready_i)
 
 endmodule

@@ -302,6 +302,8 @@ module nbf_line_timing
   `NBF_ASSERT(SwapAtTick, !swap_i || phase_i)
   `NBF_ASSERT(SwapNotWithCompute, !(lt_q.swap && (lt_q.compute || lt_q.start)))
   `NBF_ASSERT(NoSwapWhileStarting, !(swap_i && lt_q.activate))
+  // Line control reads the swapping line on the port of the running line at a swap
+  `NBF_ASSERT(SwapEndsRun, !(phase_i && swap_i && run_valid_d))
   `NBF_ASSERT(OneCloseAtATime,
               !(phase_i && lt_q.swap && !lt_q.activate && lt_q.compute && lt_q.last))
   `NBF_ASSERT(RecordBeforeData,

@@ -76,7 +76,10 @@ module nbf_line_trigger
   logic [LineW-1:0] next_line_q;
 
   logic trig_rise;
+  logic index_ok;
+  logic index_ok_q;
   logic trig_allowed;
+  logic trig_allowed_tick;
   logic trig_counted;
   logic trig_event;
   logic retire_event;
@@ -95,9 +98,19 @@ module nbf_line_trigger
     return next;
   endfunction
 
-  assign trig_rise    = trig_q && !trig_prev_q;
-  assign trig_allowed = enable_i && locked_i && ((period_i != '0) || past_first_q);
-  assign trig_counted = trig_rise && trig_allowed && frame_active_q;
+  // Trigger permission
+  // A trigger counts while enabled and locked, and not in write index 0 of a lock. The write
+  // index part is also registered every cycle, and the tick takes it from the copy made in phase
+  // 0, as it takes the cut and the swap test. The ingest holds period_i through the sample
+  // period and past_first_q changes only at a tick or while unlocked, so the copy is exact at
+  // the tick, and the input budget of period_i stays out of the trigger event and the queue.
+  // ENABLE and the lock stay live: a CTRL write can land between phase 0 and the tick, and they
+  // reach the tick at the depth of phase_i, commit_i and stop_i.
+  assign trig_rise         = trig_q && !trig_prev_q;
+  assign index_ok          = (period_i != '0) || past_first_q;
+  assign trig_allowed      = enable_i && locked_i && index_ok;
+  assign trig_allowed_tick = enable_i && locked_i && index_ok_q;
+  assign trig_counted      = trig_rise && trig_allowed && frame_active_q;
 
   always_comb begin
     frame_active_d = frame_active_q;
@@ -150,7 +163,7 @@ module nbf_line_trigger
       trig_seen_d = 1'b0;
       skip_seen_d = 1'b0;
 
-      trig_event  = (trig_seen_q || trig_rise) && trig_allowed && frame_active_d;
+      trig_event  = (trig_seen_q || trig_rise) && trig_allowed_tick && frame_active_d;
       if (trig_event) begin
         watchdog_d = '0;
         quiet_d    = '0;
@@ -207,6 +220,14 @@ module nbf_line_trigger
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      index_ok_q <= 1'b0;
+    end else begin
+      index_ok_q <= index_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       frame_active_q <= 1'b0;
       frame_q        <= '0;
       frame_last_q   <= '0;
@@ -256,6 +277,7 @@ module nbf_line_trigger
       FrameLengthLegal,
       !frame_active_q || ((frame_q.cfg.length != '0) && (frame_q.cfg.length <= LenW'(MaxLen))))
   `NBF_ASSERT(EventsAtTick, !(trig_event || retire_event) || phase_i)
+  `NBF_ASSERT(IndexOkHeldAtTick, !(phase_i && locked_i) || (index_ok_q == index_ok))
   `NBF_ASSERT(OneEventPerTick, !(trig_event && retire_event))
   `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_take_i && !commit_i))
 
