@@ -512,6 +512,23 @@ global routes.
        was in the first iteration of detailed routing when the results were
        written down
      - ``make pnr UNIT=line_ctrl``, ``6f8810f``
+   * - ``line_ctrl``, floorplan only, before and after the registered trigger
+       permission and the shared read ports
+     - NCH = 2, NBEAM = 2
+     - 41,867 after synthesis on ``4c6dee1``, 42,177 with the skip qualifier
+       (``efa37d2``), 39,004 after the changes (``02cae76``), 674,088 um2
+       and 640,564 um2 of cells before and after
+     - floorplan with ideal wires, cells on the path with buffers. Worst
+       setup +1.461 ns at 31 cells (``tf_result_i`` to ``fetch_ptr_q``) on
+       ``4c6dee1``, +1.184 ns at 33 cells on ``efa37d2`` and +1.813 ns at 28
+       cells on the same path after. From ``period_i`` into the queue
+       entries +2.922 ns at 27 cells and +2.423 ns at 31 cells before, no
+       path after. The worst path from any input into the queue entries is
+       then +3.151 ns at 25 cells (``commit_i``), against +3.237 ns at 23
+       cells from ``enable_i`` and ``locked_i`` before. No layout run has
+       been made on the changes
+     - ``syn/pnr.sh line_ctrl floorplan``, ``4c6dee1``, ``efa37d2``,
+       ``02cae76``
    * - ``delay_gen``
      - NCH = 2, NBEAM = 2
      - 2,338 after synthesis, 3,262 at the end, 50,460 um2

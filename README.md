@@ -94,7 +94,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 93 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
+| Top-level tests | 99 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass (on `02cae76`, with the skip qualifier tests) | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
@@ -132,7 +132,7 @@ commit `b7d7ac2`, which has them.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Six of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator, the sample memory (with its two 2P macros and their power grid) and the summation pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries. That run was in detailed routing when the results were written down. The earlier runs showed the failing paths that the swap test, the cut copies and the fetch pointer changes of `6f8810f` removed. At 41,915 cells after synthesis the unit is also above the 40,000 cells of a layout unit. The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) met setup (+0.275 ns) and hold (+0.201 ns) after global routing in both of its runs, but detailed routing did not finish in either (30,524 violations after the first iteration of the second run). The table fetch failed global routing with congestion next to its eight 1P macros at the platform's placement density, and its second run at a density of 0.40 was stopped in global routing at a weighted congestion of 1.77, so it has no timing figure after placement. These misses are listed after two or more attempts each. The figures are in `doc/synthesis.rst`. |
+| Layout | Six of the nine units have been through the flow to the end. The stream output, the ingest, the delay generator, the sample memory (with its two 2P macros and their power grid) and the summation pass. The register file misses setup after two attempts, best -0.020 ns after global routing (reset recovery at the coefficient outputs, where placement drove the unit's reset input through a chain of 16 buffers) and -0.425 ns at the end of the first run (APB read path, since registered). Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries. That run was in detailed routing when the results were written down. The earlier runs showed the failing paths that the swap test, the cut copies and the fetch pointer changes of `6f8810f` removed. At 41,915 cells after synthesis the unit is also above the 40,000 cells of a layout unit. Since then (`02cae76`) the trigger permission takes the write index from a register made in phase 0, so no path runs from `period_i` into the queue entries, and the queue has four read ports instead of eight, which brings the unit to 39,004 cells after synthesis. No layout run has been made on those changes (floorplan figures in `doc/synthesis.rst`). The interpolator (36,178 cells after synthesis at 2 channels and 2 beams) met setup (+0.275 ns) and hold (+0.201 ns) after global routing in both of its runs, but detailed routing did not finish in either (30,524 violations after the first iteration of the second run). The table fetch failed global routing with congestion next to its eight 1P macros at the platform's placement density, and its second run at a density of 0.40 was stopped in global routing at a weighted congestion of 1.77, so it has no timing figure after placement. These misses are listed after two or more attempts each. The figures are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. Since line control keeps copies of the newest triggered line's `w0` and length and a registered swap test per entry, the induction step fails after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`, 448 s, base case passed), because the harness has no helper invariant for those registers yet. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
