@@ -101,7 +101,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
-| Coverage of `rtl/` | 99.5 % of lines (382 of 384) and 99.0 % of branches (681 of 688) over the 93 top-level runs (target 90 %), 60 of 61 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
+| Coverage of `rtl/` | 99.5 % of lines (383 of 385) and 99.0 % of branches (691 of 698) over the 99 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof (on `02cae76`) | `make coverage` |
 | Formal proofs | 10 of 11 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
