@@ -14,13 +14,16 @@
 # The base case passes within seconds. The induction step is undecided. Without the helper
 # invariants of the cut copies and swap tests it failed after about 2 minutes at the neighbour
 # bound on age and length (b7d7ac2). With them, bitwuzla was still running after 42 minutes of
-# CPU time (76 minutes on a loaded machine, no time limit) and was stopped. Earlier, checked
+# CPU time (76 minutes on a loaded machine, no time limit) and was stopped. The proof is listed
+# as a known failure, so we stop it after 10 minutes to keep it from holding a core of make
+# formal for the whole half hour. Earlier, checked
 # one assertion at a time with all 51 assumed in the cycle before, 42 closed within 150
 # seconds each and none gave a counterexample. The other nine are the age and position bounds,
 # which name every queue slot.
 [options]
 mode prove
 depth 1
+timeout 600
 
 [engines]
 smtbmc bitwuzla

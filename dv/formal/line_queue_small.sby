@@ -26,7 +26,7 @@
 # joined to a run and in an entry of their own.
 #
 # Unbounded proof by induction (depth 1) with the helper invariants of nbf_line_queue_check.
-# It took 51 s on a machine with a load of 12.
+# It took 119 s on a machine with a load of about 20.
 [options]
 mode prove
 depth 1
@@ -35,13 +35,14 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G LAG=7 -G GAP=2 -G MAX_LEN=6 -G QUEUE_DEPTH=4 nbf_pkg.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_fetch.sv nbf_line_ctrl.sv nbf_line_queue_check.sv --top nbf_line_queue_check
+read_slang -D SYNTHESIS -G LAG=7 -G GAP=2 -G MAX_LEN=6 -G QUEUE_DEPTH=4 nbf_pkg.sv nbf_rst_retime.sv nbf_line_trigger.sv nbf_line_records.sv nbf_line_window.sv nbf_line_timing.sv nbf_line_fetch.sv nbf_line_ctrl.sv nbf_line_queue_check.sv --top nbf_line_queue_check
 cutpoint w:u_line_ctrl.swap_good w:u_line_ctrl.window_channel_sat w:u_line_ctrl.window_channel_fault w:u_line_ctrl.window_clamped
 prep -top nbf_line_queue_check
 async2sync
 
 [files]
 ../../rtl/nbf_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_line_trigger.sv
 ../../rtl/nbf_line_records.sv

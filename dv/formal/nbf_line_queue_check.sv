@@ -453,9 +453,22 @@ module nbf_line_queue_check
       // the tick, since entries change their w0 and swap flag only at a tick
       if (locked_q && phase_q) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          assert (u_line_ctrl.swap_ready_q[j] == (pending[j] && (age[j] >= SpanW'(SwapLead))));
+          assert (u_line_ctrl.swap_ready_q[j] == (pending[j] && (age[j] == SpanW'(SwapLead))));
         end
       end
+
+      // The trigger permission registered in phase 0 holds at the tick, and the first period
+      // after a lock starts over
+      if (locked_q && phase_q) begin
+        assert (u_line_ctrl.u_trigger.index_ok_q ==
+                ((period_q != '0) || u_line_ctrl.u_trigger.past_first_q));
+      end
+      if (!locked_q && (unlocked_q != '0)) begin
+        assert (!u_line_ctrl.u_trigger.past_first_q);
+      end
+
+      // The shared read ports follow the phase while the queue holds an entry
+      assert ((count == '0) || (u_line_ctrl.tick_q == phase_q));
 
       // A valid pick is what the pick logic gives for the state now, so a descriptor that an
       // untriggered fetch start writes has the frame's legal length
