@@ -551,9 +551,9 @@ unbounded proof by induction, so its depth is only the induction length.
        stop and mask input, and any verdict on a line's table at its swap.
        The write index counts as the ingest makes it, and the lock drops
        only while the block is disabled and idle.
-     - undecided: the induction (depth 1) did not finish within the 30
-       minutes that ``make formal`` allows, nor in 42 minutes of CPU time
-       without a limit
+     - undecided: the induction (depth 1) did not finish in 42 minutes of
+       CPU time without a limit, and ``make formal`` stops it after 10
+       minutes
    * - ``line_queue_small``
      - as ``line_queue``, at ``GAP`` = 2, ``LAG`` = 7, ``MAX_LEN`` = 6 and a
        queue of 4 entries
@@ -561,7 +561,7 @@ unbounded proof by induction, so its depth is only the induction length.
        the product, and every queued line leaves as its record by
        ``w0 + L + LAG + 2``, so every record is out within ``LAG + MAX_LEN +
        3`` = 16 periods. Same assumptions as ``line_queue``.
-     - passes (induction, depth 1), under a minute
+     - passes (induction, depth 1), 119 s at a load of about 20
 
 The four ``line_records`` proofs replace a single one that took 432 s on a
 quiet machine and 1,541 s in ``make formal``, close to its limit of 1,800 s.
@@ -626,7 +626,9 @@ Without them, the induction step fails at the length bound of the pending
 descriptors, which a fetch start copies from the pick. The copies of the
 newest line's ``w0`` and length that the cut works from match that line's
 entry, and in phase 1 the registered swap test of every entry matches its
-swap flag and age. A line that is not older than the next one by its length
+swap flag and age, and the registered trigger permission matches the period
+and the first-period flag. While the queue holds an entry, the phase copy
+that selects the shared read ports equals the phase. A line that is not older than the next one by its length
 plus ``GAP`` is an invalid line that was done before the next trigger could
 cut it, and the harness names it by the age of its masks. A bound on its age
 would do at product size but at small ``GAP`` also admits a valid line of
