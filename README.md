@@ -163,7 +163,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of the receive RTL | 99.5 % of lines (383 of 385) and 99.0 % of branches (683 of 690) over the 99 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 13 of 14 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). The record proof at product size is split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before: `dv/formal/run.sh` on the four passed in 64 to 81 s each side by side on the tree as merged, where the single `line_records` had taken 908 s in `.ci/run`. `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
-| Mutants, all 31 rows | 27 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed | `make mutants` |
+| Mutants, all 32 rows | 28 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |

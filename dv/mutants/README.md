@@ -7,6 +7,12 @@ found by its old text in the named file, so rows follow lines that other edits
 have moved. A row whose text is gone is reported as `line-gone` and fails the
 target.
 
+Rows that left: m07 when the fetch start of line control was rewritten (a
+second draw, seed `kobe`, added m31 and m32), and m08 when the line control
+constants `Gap`, `Lag` and `MaxLen` became the parameters `GAP`, `LAG` and
+`MAX_LEN` and its line in `nbf_line_timing.sv` was renamed (a third draw, seed
+`sendai`, added m33 and m34).
+
 The catching test is the one drawn into the table, or the later one given in
 `retest.txt`. We use the later test when the drawn one cannot reach the line,
 or when a test of the reduced build (16 channels, 2 beams) catches the row just
@@ -44,7 +50,7 @@ recompiles every file of its copy. The rows of the full size (m04 and m13)
 take longest, so they start first and build with half of `JOBS`. The cache
 lives in `build/mutants/ccache` unless `MUTANT_CCACHE` names a folder kept
 between runs, which saves the cold build of the unmutated testbench.
-`run.sh m08 m21` runs only the rows named. The verdicts are collected in
+`run.sh m09 m21` runs only the rows named. The verdicts are collected in
 `build/mutants/summary.tsv`.
 
 ## Transmit block
