@@ -301,8 +301,12 @@ class nbf_env;
       stim.add_trigger(index, phase, skip);
       return null;
     end
+    return count_trigger(index, phase, skip);
+  endfunction
 
-    ln = new();
+  // A trigger that the test has already decided the block counts
+  function nbf_line count_trigger(int index, bit phase = 1'b0, nbf_skip_e skip = SkipNone);
+    nbf_line ln = new();
     ln.line_no = lines.size();
     ln.w0 = index;
     ln.trig_phase = phase;

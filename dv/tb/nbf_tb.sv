@@ -127,7 +127,7 @@ module nbf_tb;
     string test;
     int seed;
     nbf_env env;
-    nbf_tests_skip tests;
+    nbf_tests_edges tests;
     if (!$value$plusargs("TEST=%s", test)) test = "clean_b4";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     nbf_log::test = test;

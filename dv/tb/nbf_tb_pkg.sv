@@ -45,4 +45,5 @@ package nbf_tb_pkg;
   `include "nbf_tests_enable.sv"
   `include "nbf_tests_soak.sv"
   `include "nbf_tests_skip.sv"
+  `include "nbf_tests_edges.sv"
 endpackage
