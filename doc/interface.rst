@@ -90,10 +90,15 @@ set, the ingest watches the valids of the software-enabled channels for 8
 sample periods (16 cycles). It counts the valids seen in even cycles and in
 odd cycles of that window and locks the sample phase to the parity with more
 valids (even on a tie). The cycle of that parity is phase 0 of every sample
-period and the next cycle is phase 1. ``STATUS.LOCKED`` is then set and stays
-set until the block is disabled. A channel whose valid later arrives in
-phase 1 is a misaligned channel. It cannot move the phase, so one faulty
-channel never excludes the healthy ones.
+period and the next cycle is phase 1. A write to ``CTRL.ENABLE`` takes effect
+in the cycle after its access phase. When the write that sets ``ENABLE``
+finds the ingest unlocked and has its access phase in cycle A, the window is
+cycles A+2 to A+17 and the decision takes the next two cycles. The first
+locked phase 0 is the first cycle from A+20 on with the chosen parity, which
+is A+20 when the valids come in the parity of cycle A and A+21 otherwise.
+``STATUS.LOCKED`` is then set and stays set until the block is disabled. A
+channel whose valid later arrives in phase 1 is a misaligned channel. It
+cannot move the phase, so one faulty channel never excludes the healthy ones.
 
 The sample periods after locking are numbered by the write index ``p``,
 starting at 0 with the first locked phase 0. The write index is 16 bits wide
