@@ -32,9 +32,10 @@ typedef struct {
 
 class nbf_env;
   // Periods after an ENABLE set in which a trigger is surely ignored, in which the lock lands,
-  // and by which the lock is sure
+  // and by which the lock is sure. A set whose access phase falls in phase 0 of e + 1 has write
+  // index 0 at e + 11.
   localparam int LockPeriods = 8;
-  localparam int RelockAt = 10;
+  localparam int RelockAt = 11;
   localparam int RelockSettle = 24;
 
   virtual nbf_ctl_if ctl;
@@ -220,7 +221,7 @@ class nbf_env;
   // ENABLE clear and set
   // The CTRL write of a clear planned at index d lands in period d + 1, so a trigger up to d - 1
   // is counted and one from d + 2 on is ignored. Setting ENABLE at e starts a lock that watches
-  // 8 periods from e + 2 and lands at about e + 10, so triggers up to e + 8 are ignored as well.
+  // 8 periods from e + 2 and lands at e + 11, so triggers up to e + 8 are ignored as well.
   // The frame outlasts the clear, so the table index carries on, and the watchdog count starts
   // from zero at the new lock.
   function void plan_disable(int index, int slack = 64);
@@ -424,7 +425,7 @@ class nbf_env;
     if (!model_only) lead = int'((adc.cycle - lock_cycle) / 2) + 3;
     model.ingest(stim, lead, stuck_run);
     model.relocks.delete();
-    // The lock lands about ten periods after the ENABLE write, and no plan puts a channel event
+    // The lock lands 11 periods after the ENABLE write, and no plan puts a channel event
     // near it
     foreach (enables[k])
     if (enables[k].enable) model.relocks.push_back(enables[k].index + RelockAt);

@@ -24,10 +24,11 @@ class nbf_tests_edges extends nbf_tests_skip;
   bit locked_seen[$];
   bit pins_watching;
 
-  // A set planned at e lands its access phase in phase 0 of e + 1, so ENABLE holds from phase 1
-  // of e + 1. The 16-cycle lock window ends in phase 0 or 1 of e + 9, and the first locked
-  // phase 0 is the one of e + 10, which is write index 0.
-  localparam int LockIndex = 10;
+  // A set planned at e has its access phase in phase 0 of e + 1. The lock window runs from
+  // phase 0 of e + 2 to phase 1 of e + 9, and with the valids in phase 0 write index 0 is e + 11.
+  localparam int LockIndex = 11;
+  // Sets seen so far, to alternate the timed STATUS reads
+  int sets_done;
 
   function new(nbf_env env);
     super.new(env);
@@ -172,25 +173,60 @@ class nbf_tests_edges extends nbf_tests_skip;
                                access_seen.size(), ctrl_index.size()));
       return;
     end
-    // Where each new lock shows in STATUS, against the period of write index 0
-    foreach (ctrl_index[k]) begin
-      longint zero = 2 * longint'(ctrl_index[k] + LockIndex);
-      longint last_clear = -1;
-      longint first_set = -1;
-      if (ctrl_kind[k] != CtrlSet) continue;
-      foreach (status_seen[r]) begin
-        longint at = status_seen[r] - offset;
-        if (at < 2 * longint'(ctrl_index[k]) || at > zero + 40) continue;
-        if (!locked_seen[r]) last_clear = at;
-        else if (first_set < 0) first_set = at;
+    // STATUS.LOCKED from the set to 40 cycles past write index 0. The cycle of write index 0
+    // itself is left out, because the register may still hold 0 in it.
+    begin
+      int sets = 0;
+      foreach (ctrl_index[k]) begin
+        longint access = 2 * longint'(ctrl_index[k]) + 2;
+        longint zero = 2 * longint'(ctrl_index[k] + LockIndex);
+        longint early = zero - 2 + longint'(sets % 2);
+        longint late = zero + 1 + longint'(sets % 2);
+        bit early_seen = 1'b0;
+        bit late_seen = 1'b0;
+        bit early_value;
+        bit late_value;
+        if (ctrl_kind[k] != CtrlSet) continue;
+        sets++;
+        foreach (status_seen[r]) begin
+          longint at = status_seen[r] - offset;
+          if (at <= access || at > zero + 40 || at == zero) continue;
+          if (at == early) begin
+            early_seen  = 1'b1;
+            early_value = locked_seen[r];
+          end
+          if (at == late) begin
+            late_seen  = 1'b1;
+            late_value = locked_seen[r];
+          end
+          if (locked_seen[r] != (at > zero))
+            nbf_log::error($sformatf(
+                           "%s: set at %0d, STATUS.LOCKED reads %0d in cycle %0d from write index 0",
+                           test,
+                           ctrl_index[k],
+                           locked_seen[r],
+                           at - zero
+                           ));
+        end
+        if (!early_seen || !late_seen)
+          nbf_log::error($sformatf(
+                         "%s: set at %0d, timed STATUS reads missed cycle %0d or %0d from write index 0",
+                         test,
+                         ctrl_index[k],
+                         early - zero,
+                         late - zero
+                         ));
+        else
+          nbf_log::info($sformatf(
+                        "%s: set at %0d, STATUS.LOCKED %0d in cycle %0d and %0d in cycle %0d from write index 0",
+                        test,
+                        ctrl_index[k],
+                        early_value,
+                        early - zero,
+                        late_value,
+                        late - zero
+                        ));
       end
-      nbf_log::info($sformatf(
-                    "%s: set at %0d, STATUS.LOCKED last read 0 in cycle %0d and first read 1 in cycle %0d of write index 0",
-                    test,
-                    ctrl_index[k],
-                    last_clear - zero,
-                    first_set - zero
-                    ));
     end
     foreach (access_seen[k])
     if (access_seen[k] - offset != 2 * longint'(ctrl_index[k]) + 2)
@@ -203,6 +239,16 @@ class nbf_tests_edges extends nbf_tests_skip;
                      2 * ctrl_index[k] + 2
                      ));
   endfunction
+
+  // Two STATUS reads whose values are those of the cycles 2 before and 1 after write index 0,
+  // or 1 before and 2 after on every other set. With the access phase of the set in cycle A,
+  // the read that follows it returns at the start of A + 4, and each read takes three cycles.
+  virtual task lock_reads(int k, inout bit [31:0] status);
+    repeat (13 + sets_done % 2) @(env.apb_vif.cb);
+    env.apb.read(RegStatus, status);
+    env.apb.read(RegStatus, status);
+    sets_done++;
+  endtask
 
   // Plays the plan with the enable tests' checks, the timed writes and the pin watch
   task run_edges();
@@ -238,6 +284,12 @@ class nbf_tests_edges extends nbf_tests_skip;
     int c2;
     int w;
     bit [15:0] expected[$];
+    nbf_line after_level;
+    nbf_line after_lock;
+    nbf_line run_last;
+    nbf_line commit_first;
+    nbf_line stop_level;
+    nbf_line commit_last;
     nbf_frame f;
     nbf_frame f2;
     nbf_frame f3;
@@ -278,7 +330,8 @@ class nbf_tests_edges extends nbf_tests_skip;
     expect_counted(edge_trigger(a, 1'b0, SkipWith, 2), 1'b1, "two-cycle level");
     expect_counted(edge_trigger(b, 1'b1, SkipNone, 3), 1'b1, "level from phase 1 over two periods");
     expect_counted(edge_trigger(c, 1'b0, SkipOther, 4), 1'b1, "level of two periods");
-    expect_counted(edge_trigger(g, 1'b0), 1'b1, "trigger after the level");
+    after_level = edge_trigger(g, 1'b0);
+    expect_counted(after_level, 1'b1, "trigger after the level");
 
     // Clear: a rise in the period before the write lands counts, one in phase 1 of the landing
     // period does not
@@ -326,7 +379,8 @@ class nbf_tests_edges extends nbf_tests_skip;
     edge_enable(w);
     expect_counted(edge_trigger(w + LockIndex - 1, 1'b1, SkipWith, 6), 1'b0,
                    "level across the lock");
-    expect_counted(edge_trigger(w + LockIndex + 3, 1'b0), 1'b1, "trigger after the level");
+    after_lock = edge_trigger(w + LockIndex + 3, 1'b0);
+    expect_counted(after_lock, 1'b1, "trigger after the level");
 
     // A level that rises at write index 0 and stays high through index 1 gives nothing, then
     // indices 2 and 3 both count
@@ -345,9 +399,10 @@ class nbf_tests_edges extends nbf_tests_skip;
     edge_disable(w);
     w = e[4];
     edge_enable(w);
-    for (int k = 1; k <= 20; k++)
-      expect_counted(edge_trigger(w + k, 1'b0, k <= LockIndex ? SkipWith : SkipNone),
-                     k > LockIndex, $sformatf("trigger %0d periods after a set", k));
+    for (int k = 1; k <= 20; k++) begin
+      run_last = edge_trigger(w + k, 1'b0, k <= LockIndex ? SkipWith : SkipNone);
+      expect_counted(run_last, k > LockIndex, $sformatf("trigger %0d periods after a set", k));
+    end
 
     // STOP: a rise before the write lands counts, one after it does not
     edge_stop(s1);
@@ -358,14 +413,17 @@ class nbf_tests_edges extends nbf_tests_skip;
     // Commit: a level that rises before it lands gives nothing, the next rise takes table 0
     edge_commit(c1, f2);
     expect_counted(edge_trigger(c1, 1'b1, SkipWith, 4), 1'b0, "level across a commit");
-    expect_counted(edge_trigger(c1 + 3, 1'b0), 1'b1, "trigger after a commit");
+    commit_first = edge_trigger(c1 + 3, 1'b0);
+    expect_counted(commit_first, 1'b1, "trigger after a commit");
 
     // A level across a STOP counts once, and the first rise after the next commit counts
     edge_stop(s2);
-    expect_counted(edge_trigger(s2, 1'b1, SkipNone, 4), 1'b1, "level across a STOP");
+    stop_level = edge_trigger(s2, 1'b1, SkipNone, 4);
+    expect_counted(stop_level, 1'b1, "level across a STOP");
     edge_commit(c2, f3);
     expect_counted(edge_trigger(c2, 1'b0, SkipWith), 1'b0, "trigger in the period of a commit");
-    expect_counted(edge_trigger(c2 + 1, 1'b1, SkipWith), 1'b1, "trigger in phase 1 after a commit");
+    commit_last = edge_trigger(c2 + 1, 1'b1, SkipWith);
+    expect_counted(commit_last, 1'b1, "trigger in phase 1 after a commit");
 
     env.evaluate();
     expected = '{
@@ -382,20 +440,25 @@ class nbf_tests_edges extends nbf_tests_skip;
         Emptied,
         Skipped
     };
-    for (int k = 0; k < 9; k++) expected.push_back(Emptied);
+    for (int k = LockIndex + 1; k < 20; k++) expected.push_back(Emptied);
     expected.push_back(0);
     expected.push_back(Skipped);
     expected.push_back(0);
     expected.push_back(0);
     expected.push_back(Skipped);
     pin_flags("trigger_edges", expected);
-    if (env.lines[3].w0 != g || env.lines[9].w0 != e[2] + LockIndex + 3
-        || env.lines[21].w0 != e[4] + 20)
-      nbf_log::error("trigger_edges: planned trigger indices");
-    if (env.lines[23].table_index != 0 || env.lines[23].table_addr != f2.base
-        || env.lines[24].table_index != 1 || env.lines[25].table_index != 0
-        || env.lines[25].table_addr != f3.base)
-      nbf_log::error("trigger_edges: planned table indices after the commits");
+    if (after_level == null || after_lock == null || run_last == null || commit_first == null
+        || stop_level == null || commit_last == null)
+      nbf_log::error("trigger_edges: planned lines missing");
+    else begin
+      if (after_level.line_no != 3 || after_lock.line_no != 9
+          || run_last.line_no != expected.size() - 5 || run_last.w0 != e[4] + 20)
+        nbf_log::error("trigger_edges: planned line numbers");
+      if (commit_first.table_index != 0 || commit_first.table_addr != f2.base
+          || stop_level.table_index != 1 || commit_last.table_index != 0
+          || commit_last.table_addr != f3.base)
+        nbf_log::error("trigger_edges: planned table indices after the commits");
+    end
     run_edges();
     check_alignment("trigger_edges");
     check_statistics("trigger_edges");

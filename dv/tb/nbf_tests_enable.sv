@@ -233,6 +233,10 @@ class nbf_tests_enable extends nbf_tests_fetch;
     env.apb.write(RegIrqStatus, 32'h7F);
   endtask
 
+  // Extra STATUS reads while the new lock settles, the last one's value returned
+  virtual task lock_reads(int k, inout bit [31:0] status);
+  endtask
+
   // Nothing may come out while ENABLE is clear, and setting it again starts a new lock
   task set_enable(int k);
     nbf_enable_t ev = env.enables[k];
@@ -250,6 +254,7 @@ class nbf_tests_enable extends nbf_tests_fetch;
     write_enable(k);
     env.apb.read(RegStatus, status);
     if (status[0]) nbf_log::error("STATUS.LOCKED set right after ENABLE, before a new lock");
+    lock_reads(k, status);
     while (!status[0] && env.adc.index() < ev.index + nbf_env::RelockSettle)
       env.apb.read(RegStatus, status);
     if (!status[0])

@@ -52,13 +52,13 @@ treats `TX_SKIPPED` as a flag that leaves the data exact.
 `plan_disable` and `plan_enable` place `CTRL.ENABLE` writes at plan indices,
 and the test writes them in that exact cycle. A clear planned at `d` lands in
 period `d + 1`, so a trigger up to `d - 1` is counted and one from `d + 2` on
-is ignored. After a set at `e` the ingest locks again around `e + 10`, so a
-trigger up to `e + 8` is ignored. `plan_trigger` returns no line for an ignored
-trigger, and the plan fails where a trigger or a retirement would fall in the
-uncertain periods between. The frame outlasts a clear, so after a set without
+is ignored. After a set at `e` the ingest locks again at `e + 11` (write index
+0), so a trigger up to `e + 8` is surely ignored. `plan_trigger` returns no
+line for an ignored trigger, and the plan fails where a trigger or a
+retirement would fall in the uncertain periods between. The frame outlasts a clear, so after a set without
 a commit the line numbers and the table index carry on.
 
-The lock lands at about `e + 10`, where the watchdog count starts from zero.
+The watchdog count starts from zero at the new lock.
 `plan_retire_due` places the next retirement where the watchdog rule puts it:
 `WATCHDOG` periods after the last counted trigger, retirement or new lock, and
 never sooner than `GAP` after a trigger. A trigger before the clear holds back
@@ -193,7 +193,7 @@ where the test does not need the full array.
 | `skip_ignored` | marked triggers before the first commit, while `ENABLE` is clear, while the lock settles and after a `STOP` give no line, and the line numbers, table indices and counters carry on as if they had not come |
 | `skip_watchdog` | `WATCHDOG` retires lines behind marked lines, and the retired lines carry `MISSING_TRIGGER` alone; a marked trigger after them cuts the marked line before, and a marked line emptied behind a retired run goes out as the second record of the split entry with `TX_SKIPPED` |
 | `skip_stream` | 50 lines with the qualifier on random triggers, random cuts and empty lines, random backpressure and a stall across about ten line ends that merges records in the line status queue |
-| `trigger_edges` | triggers on both sides of each edge of their permission, each judged in the cycle of its rise: a clear, a STOP and a commit take effect in phase 1 of the period after the one they are planned in, and after a set every trigger up to write index 0 (10 periods on) is ignored while index 1 counts. Covered are the periods of a clear, a STOP and a commit and the one after, the lock window, write index 0 and 1 in either phase, a trigger in every period from a set on, and levels held over one and two periods, across a clear, a STOP, a commit, the lock and write index 0, which count once at their rise or not at all. Half the cases carry `trig_skip_i`. The line of write index 1 reads write index 0 through a cubic bank. The test watches the pins to make sure each CTRL write and each rise came in the planned cycle, and checks line numbers, flags, data, counters, `LAST_STATUS`, the error log and `CURRENT` (run at both sizes) |
+| `trigger_edges` | triggers on both sides of each edge of their permission, each judged in the cycle of its rise: a clear, a STOP and a commit take effect in phase 1 of the period after the one they are planned in, and after a set every trigger up to write index 0 (11 periods on) is ignored while index 1 counts. Covered are the periods of a clear, a STOP and a commit and the one after, the lock window, write index 0 and 1 in either phase, a trigger in every period from a set on, and levels held over one and two periods, across a clear, a STOP, a commit, the lock and write index 0, which count once at their rise or not at all. Half the cases carry `trig_skip_i`. The line of write index 1 reads write index 0 through a cubic bank. The test watches the pins to make sure each CTRL write and each rise came in the planned cycle, checks that `STATUS.LOCKED` reads 0 up to the cycle before write index 0 and 1 from the cycle after it, with reads timed to both neighbours, and checks line numbers, flags, data, counters, `LAST_STATUS`, the error log and `CURRENT` (run at both sizes) |
 | `trigger_wrap` | 65,536 periods after a lock the write index wraps to 0, where a trigger must count like any other: a trigger in every period from write index 65,533 to 2 after the wrap gives five empty lines and a marked line that is bit-exact across the wrap, beside a line whose taps precede the wrap and whose outputs follow it (run at both sizes) |
 | `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. A known failure, because `BUSY` stays high during that fetch |
 
