@@ -162,7 +162,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of the receive RTL | 99.5 % of lines (383 of 385) and 99.0 % of branches (683 of 690) over the 99 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
-| Formal proofs | 13 of 14 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order, sample memory writes and reads (bounded at 80 cycles). The record proof at product size is split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before: `dv/formal/run.sh` on the four passed in 64 to 81 s each side by side on the tree as merged, where the single `line_records` had taken 908 s in `.ci/run`. `line_queue` (the line queue bound of 30 and the time from a trigger to its record) has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
+| Formal proofs | 14 of 15 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order (at product size, split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before), the line queue bound and the time from a trigger or retirement to its record at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`: at most 4 entries, every record within 16 periods), sample memory writes and reads (bounded at 80 cycles). `line_queue`, the same bound (30) and record time at product size, has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 32 rows | 28 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
@@ -211,7 +211,8 @@ merged, which has them.
 | Layout | Every unit now takes the synchronized reset through a retiming flop of its own (`nbf_rst_retime`, commit `92a1c88`), and the units are being laid out again on that tree (2 cores each, at most three at once, on a machine loaded about fourfold by other builds). Passed on it: the ingest and the delay generator (`92a1c88`). When this was written, the summation (`716e302`) was in detailed routing (setup +0.751 ns and hold +0.201 ns at the slow corner after global routing, 3,685 violations after the first iteration), and the interpolator (`ea00ed3`, pins spread to four tracks) and the table fetch (`716e302`, macros in rows along the top and bottom edges) were in the pin access of detailed routing. The table fetch routed globally with no overflow for the first time, but has -0.205 ns of setup after global routing (from `start_i` into its reader, with the input pins on the side edges of its wider die), and the interpolator -0.009 ns (its multiplier path), so neither is likely to pass as it stands. These are the third runs of both units, and the first of this round. The stream output, line control and the register file were not run, because their RTL is changing on another branch, and the sample memory had no free slot. Their rows above are from the earlier commits. The register file's earlier miss, -0.020 ns of reset recovery after global routing in its second run (its `rst_ni` reached about 3,000 flops through a chain of 16 buffers inside the 3.5 ns input budget) and -0.425 ns at the end of its first run (APB read path, since registered), is what the retiming flop addresses, and it has no layout since. Line control has no run that reached the end of the flow. Its best figure is -0.081 ns of setup slack at one endpoint after global routing and timing repair (commit `6f8810f`, `make pnr UNIT=line_ctrl`), on a path from `period_i` through the trigger permission of `nbf_line_trigger` into the queue entries, and at 41,915 cells after synthesis it is above the 40,000 cells of a layout unit. The figures and the causes found for the interpolator and the table fetch are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
-| Line queue proof undecided | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound, but its induction step does not finish within the 30 minutes that `make formal` allows. Its helper invariants tie the registered fetch pick, write index and cut of line control to the state they were taken from, and with them bitwuzla was still running after 28 minutes of the induction step when the limit stopped it (`make formal`). abc pdr proved 2 of the 705 assertion outputs in 10 minutes. Checked one assertion at a time, with all of them assumed in the cycle before, 42 of the 51 close within 150 seconds each and none gives a counterexample. The nine that do not are the age and position bounds over all 32 queue slots, and the record age bound alone was still open after 10 minutes. Since line control keeps copies of the newest triggered line's `w0` and length and a registered swap test per entry, the induction step fails after about 2 minutes at the neighbour bound on age and length (`.ci/run` on `b7d7ac2`, 448 s, base case passed), because the harness has no helper invariant for those registers yet. It is listed in `dv/formal/known_failures.txt`, so `make formal` prints its verdict and does not fail on it. Until it closes, the bound rests on its derivation in `doc/design.rst`, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
+| Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
+| Swap test of line control | Each queue entry tests in phase 0 whether its `w0` is the one write index that swaps at the next tick (`period - (LAG - GAP - 1)`), which takes one subtractor instead of one per entry. A pending line therefore swaps at exactly that tick. If it ever missed it, the line would never swap and would hold the queue until reset, where the age compare it replaced would only have swapped late. The line timing makes the miss impossible at the product values, which `line_queue_small` proves at small values, and the assertion `SwapOnTime` checks at every swap in every test. Line control does not check at elaboration that `GAP` is at least 2, `LAG` at least `2 GAP + 2` and the queue depth a power of two that holds the bound, which the argument needs when the parameters are set away from the package values (only the proofs do that). |
 | Product-size synthesis | The product-size figure is from commit `4c6dee1`. The reset retiming flops and the skip qualifier came after it, so the product size has not been timed on the RTL as it stands. The reduced build and the gate-level check are from commit `810b5cd`. |
 | Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |

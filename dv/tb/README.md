@@ -195,7 +195,7 @@ where the test does not need the full array.
 | `skip_stream` | 50 lines with the qualifier on random triggers, random cuts and empty lines, random backpressure and a stall across about ten line ends that merges records in the line status queue |
 | `trigger_edges` | triggers on both sides of each edge of their permission, each judged in the cycle of its rise: a clear, a STOP and a commit take effect in phase 1 of the period after the one they are planned in, and after a set every trigger up to write index 0 (11 periods on) is ignored while index 1 counts. Covered are the periods of a clear, a STOP and a commit and the one after, the lock window, write index 0 and 1 in either phase, a trigger in every period from a set on, and levels held over one and two periods, across a clear, a STOP, a commit, the lock and write index 0, which count once at their rise or not at all. Half the cases carry `trig_skip_i`. The line of write index 1 reads write index 0 through a cubic bank. The test watches the pins to make sure each CTRL write and each rise came in the planned cycle, checks that `STATUS.LOCKED` reads 0 up to the cycle before write index 0 and 1 from the cycle after it, with reads timed to both neighbours, and checks line numbers, flags, data, counters, `LAST_STATUS`, the error log and `CURRENT` (run at both sizes) |
 | `trigger_wrap` | 65,536 periods after a lock the write index wraps to 0, where a trigger must count like any other: a trigger in every period from write index 65,533 to 2 after the wrap gives five empty lines and a marked line that is bit-exact across the wrap, beside a line whose taps precede the wrap and whose outputs follow it (run at both sizes) |
-| `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. A known failure, because `BUSY` stays high during that fetch |
+| `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. |
 
 ## Fault campaign
 
