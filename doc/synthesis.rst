@@ -833,33 +833,35 @@ default). A run with one step only prints the other as not run and fails.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls JOBS=2`` passed on the netlist that ``make synth NBF_NCH=16
-NBF_NBEAM=2`` built from the RTL of commit ``810b5cd``, on a machine running
-two layouts beside it. The whole target took 22 minutes, most of it the
-Verilator build. It had passed before on the netlist of ``b768dc6`` in 627 s.
+``make gls JOBS=1`` passed on the netlist that ``make synth NBF_NCH=16
+NBF_NBEAM=2`` built from the RTL of commit ``a4011f8``, which has the reset
+retiming flops, the skip qualifier and the registered trigger permission of
+line control, on a machine running five layouts and the product-size
+synthesis beside it. The whole target took 14 minutes. It had passed before on
+the netlists of ``810b5cd`` (22 minutes) and ``b768dc6``.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Result on ``810b5cd``
+     - Result on ``a4011f8``
      - Run time
    * - Reset from X, Icarus 13
      - passed, 215 checks of the control outputs with none unknown, ID
        register reads 0x4E42_4631
-     - 178 s, build and run
+     - 73 s, build and run
    * - Netlist for Verilator, Yosys
      - written
-     - 167 s
+     - 64 s
    * - Testbench build, Verilator 5.052
      - built
-     - 956 s
+     - 596 s
    * - ``clean_b2`` seed 4
      - passed, 2 lines and 768 data beats compared
-     - 29 s
+     - 8 s
    * - ``clean_b1`` seed 3
      - passed, 2 lines and 768 data beats compared
-     - 30 s
+     - 10 s
 
 To see that the gate-level scoreboard catches a netlist fault, we inverted
 one gate output by hand in a copy of the Verilator netlist (the D input of

@@ -169,8 +169,8 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
 | Synthesis, product size (64 channels, 4 beams) | 1,993,536 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.352 ns at the slow corner at 96 MHz, 0 failing endpoints, 701 s for synthesis and 115 min with timing on a machine loaded about fourfold, on commit `4c6dee1`, before the reset retiming flops and the skip qualifier. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
-| Synthesis, reduced build (16 channels, 2 beams) | 316,077 cells after fanout repair, 5.01 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.366 ns at the slow corner at 96 MHz, 0 failing endpoints, 33 min for synthesis and timing, on commit `810b5cd` | `make synth NBF_NCH=16 NBF_NBEAM=2` |
-| Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `810b5cd` | `make gls` |
+| Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), with the reset retiming flop, on commit `92a1c88` | `make pnr UNIT=ingest` |
 | Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
