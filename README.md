@@ -154,7 +154,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 99 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass | `make test-top` |
+| Top-level tests | 103 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass. `trigger_edges` and `trigger_wrap` take triggers at the edges of the lock, `ENABLE`, `STOP`, a commit and the write index wrap | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
