@@ -113,77 +113,74 @@ without them.
 Results
 -------
 
-The reduced build ran on commit ``810b5cd`` and again on ``b768dc6``, the
-product build on ``b768dc6`` only.
+Both sizes ran on commit ``a4011f8``, whose RTL is the release's: the reset
+retiming flops, the skip qualifier and line control with the registered
+trigger permission and the shared queue read ports. The runs shared the
+machine with five unit layouts. The last column is the earlier product run on
+``b768dc6``, before the fetch pick of line control and the APB read path were
+registered.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - NCH = 16, NBEAM = 2, ``810b5cd``
-     - NCH = 16, NBEAM = 2, ``b768dc6``
+     - NCH = 16, NBEAM = 2, ``a4011f8``
+     - NCH = 64, NBEAM = 4, ``a4011f8``
      - NCH = 64, NBEAM = 4, ``b768dc6``
    * - Command
      - ``make synth NBF_NCH=16 NBF_NBEAM=2``
-     - ``make synth NBF_NCH=16 NBF_NBEAM=2``
+     - ``make synth``
      - ``make synth``
    * - Wall time of the command, synthesis and timing
-     - 33 min
-     - 26 min
+     - 38 min
+     - 98 min
      - 115 min
    * - Synthesis run time
-     - 743 s
-     - 732 s
+     - 1,422 s
+     - 1,943 s
      - 1,183 s
    * - Standard cells as synthesized
-     - 396,672 (119,659 buffers)
-     - 395,876 (119,109 buffers)
+     - 400,629 (121,172 buffers)
+     - 2,155,580 (396,654 buffers)
      - 2,150,463 (393,790 buffers)
    * - Standard cell area as synthesized
-     - 5,361,189 um2
-     - 5,440,302 um2
+     - 5,458,238 um2
+     - 29,365,059 um2
      - 29,291,583 um2
    * - SRAM macros and their area
      - 24, 2,231,683 um2
-     - 24, 2,231,683 um2
+     - 80, 9,018,077 um2
      - 80, 9,018,077 um2
    * - Standard cells and area after fanout repair
-     - 316,077 and 5,011,915 um2
-     - 315,595 and 4,992,421 um2
+     - 317,401 and 5,027,216 um2
+     - 1,989,256 and 29,256,369 um2
      - 1,987,885 and 29,233,446 um2
    * - Setup WNS, slow 1p08V 125C
-     - +2.366 ns
-     - +1.179 ns
+     - +2.395 ns
+     - +2.051 ns
      - +1.151 ns
    * - Setup TNS and failing endpoints
      - 0 ns and 0
      - 0 ns and 0
      - 0 ns and 0
    * - Setup WNS of the raw netlist
-     - -339.5 ns
-     - -344.6 ns
+     - -346.4 ns
+     - -950.8 ns
      - -937.1 ns
    * - Hold WNS, fast 1p32V, before clock tree synthesis
-     - -0.503 ns (25,892 endpoints)
-     - -0.503 ns (25,554 endpoints)
+     - -0.503 ns (26,483 endpoints)
+     - -0.503 ns (113,305 endpoints)
      - -0.503 ns (112,112 endpoints)
 
-On ``810b5cd`` the worst path of the reduced build runs from
-``m_axi_arready_i`` to ``discard_beats_q`` of the table fetch reader (24
-levels, +2.366 ns). The register groups that had less slack on ``b768dc6``
-(the APB read path, the fetch pick of line control) have been registered since
-and now have +2.5 ns or more. The runs on later commits, with the changes to
-line control described under Layout, have not been synthesized as a whole.
-
-Both builds meet setup at the slow corner at 96 MHz with more than 1.1 ns to
-spare. Timing the product netlist took about 95 minutes and 9.5 GB, most of it
-in fanout repair. Hold fails by up to 0.5 ns before clock tree synthesis. The
-worst hold paths end at the data pins of the ring macros
+Both builds meet setup at the slow corner at 96 MHz with more than 2 ns to
+spare. Setup is timed at the slow corner and hold at the fast corner, with
+both libraries loaded. Hold fails by up to 0.5 ns before clock tree
+synthesis. The worst hold paths end at the data pins of the ring macros
 (``u_sample_mem.g_chan[*].u_ring``), whose hold time at the fast corner is
 0.37 ns on top of the 0.25 ns uncertainty. The flow fixes hold with buffers
 after clock tree synthesis.
 
-Registers per unit on ``b768dc6``:
+Registers per unit on ``a4011f8``:
 
 .. list-table::
    :header-rows: 1
@@ -192,8 +189,8 @@ Registers per unit on ``b768dc6``:
      - NCH = 16, NBEAM = 2
      - NCH = 64, NBEAM = 4
    * - ``u_interp``
-     - 8,369
-     - 65,377
+     - 8,384
+     - 65,392
    * - ``u_sample_mem``
      - 8,499
      - 61,367
@@ -204,31 +201,29 @@ Registers per unit on ``b768dc6``:
      - 1,701
      - 6,568
    * - ``u_line_ctrl``
-     - 5,390
-     - 5,726
+     - 5,719
+     - 6,055
    * - ``u_regs``
-     - 3,163
-     - 3,355
+     - 3,245
+     - 3,437
    * - ``u_stream_out``
-     - 2,398
-     - 2,910
+     - 2,502
+     - 3,046
    * - ``u_table_fetch``
      - 1,570
      - 2,828
    * - ``u_sum``
-     - 808
-     - 2,299
+     - 833
+     - 2,330
 
 Worst paths
 -----------
 
 The table gives the worst path of each of the ten register groups with the
-least slack in the product build, at the slow corner after fanout repair.
-Indices are folded, so one line stands for every bit and every channel or lane
-copy of a register, and the ``Ends`` column counts them. Every register group
-that is not in the table has at least 1.85 ns of slack, which includes the
-summation trees, the interpolation engines, the delay generator, the table
-fetch and the stream output.
+least slack in the product build on ``a4011f8``, at the slow corner after
+fanout repair. Indices are folded, so one line stands for every bit and every
+channel or lane copy of a register, and the ``Ends`` column counts them. Every
+register group that is not in the table has at least 2.729 ns of slack.
 
 .. list-table::
    :header-rows: 1
@@ -238,74 +233,69 @@ fetch and the stream output.
      - Ends
      - Start
      - End
-   * - 1.151
-     - 11
-     - 32
+   * - 2.051
+     - 36
+     - 52
+     - ``u_sum`` contribution tree, level 4
+     - ``u_sum`` contribution tree, ``sum_o``
+   * - 2.222
+     - 25
+     - 64
+     - ``u_table_fetch.u_parser.hdr``
+     - ``u_table_fetch.u_parser.crc_q``
+   * - 2.260
+     - 20
+     - 1,024
      - ``paddr_i``
+     - ``u_regs.cnt_q``
+   * - 2.369
+     - 3
+     - 512
+     - code macro ``A_DOUT``
+     - ``u_table_fetch.u_buffers.seg_codes_o``
+   * - 2.369
+     - 3
+     - 256
+     - code macro ``A_DOUT``
+     - ``u_table_fetch.u_buffers.codes_low_q``
+   * - 2.475
+     - 3
+     - 32
+     - ``penable_i``
      - ``prdata_o``
-   * - 1.530
-     - 31
-     - 518
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.pend_q``
-   * - 1.572
-     - 31
-     - 32
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.fetch_tag_q``
-   * - 1.673
-     - 9
-     - 1
+   * - 2.592
+     - 35
+     - 54
+     - ``u_sum`` engine ``gain_q``
+     - ``u_sum`` engine ``part_low_q``
+   * - 2.703
+     - 17
+     - 480
      - ``paddr_i``
-     - ``pslverr_o``
-   * - 1.762
-     - 31
-     - 4
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.fetch_age_q``
-   * - 1.773
-     - 30
-     - 58
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.tf_addr_o``
-   * - 1.773
-     - 30
+     - ``u_regs.log_mem_q``
+   * - 2.708
+     - 36
+     - 78
+     - ``u_sum`` engine ``sum2_q``
+     - ``u_sum`` engine ``part_high_q``
+   * - 2.729
+     - 18
      - 32
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.tf_cfg_o``
-   * - 1.798
-     - 30
-     - 2
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.tf_start_o``
-   * - 1.800
-     - 33
-     - 12
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.fetch_ptr_q``
-   * - 1.849
-     - 30
-     - 32
-     - ``u_line_ctrl.tail_q``
-     - ``u_line_ctrl.tf_tag_o``
+     - ``paddr_i``
+     - ``u_regs.log_lost_q``
 
 No path fails, so nothing has to change in the RTL for synthesis at either
-size. The paths with the least margin are the ones to watch after placement:
-
-- ``nbf_regs`` read path. ``prdata_o`` and ``pslverr_o`` were combinational
-  from ``paddr_i`` through the decode and read mux in these two runs, so the
-  path used both port budgets. It failed in the unit layout, and the read mux
-  and decode are now registered in the setup phase (see Layout results).
-- ``nbf_line_ctrl`` fetch schedule. In these runs the descriptor of the next
-  table to fetch was picked from the untriggered lines behind ``tail_q`` and
-  written into the fetch registers in the same cycle, 30 to 33 levels, above
-  the team's budget of about 25. The pick is now registered one cycle ahead of
-  the start (see Fetch schedule in the design description), and these paths
-  have not been through a full synthesis run since.
-- In the reduced build, the next groups are ``u_table_fetch.u_reader``
-  (``m_axi_arready_i`` to ``discard_beats_q``, 25 levels, +2.25 ns) and the
-  CRC of a whole 64-bit word in one cycle in ``u_table_fetch.u_parser``
-  (25 levels, +2.68 ns).
+size. Line control, which led the table on ``b768dc6`` with its fetch pick
+(30 to 33 levels, +1.53 ns), is no longer in it, and its worst group has at least
+2.729 ns. The APB read path (``prdata_o``) is registered in the setup phase and
+keeps only the gate by ``penable_i``. In the reduced build the worst path runs
+from ``m_axi_arready_i`` to ``discard_beats_q`` of the table fetch reader (22
+levels, +2.395 ns). Deep paths remain in the summation (35 and 36 levels,
+above the team's budget of about 25, but with 2 ns to spare at the slow
+corner) and the CRC of a whole 64-bit word in one cycle in the parser (25
+levels). The APB write decode from ``paddr_i`` into the counters and the
+error log (17 to 20 levels) is the one the register file's layout is short
+on (see Layout on the release RTL).
 
 Layout
 ------
@@ -692,27 +682,27 @@ written down.
      - ``syn/pnr.sh delay_gen``, ``92a1c88``
    * - ``sum``
      - 7,863 after global routing
-     - no result yet. Setup +0.751 ns and hold +0.201 ns at the slow corner
+     - no result. Setup +0.751 ns and hold +0.201 ns at the slow corner
        after global routing, no overflow. Detailed routing ended its first
-       iteration with 3,685 violations and was in the second when the
-       results were written down (04:05)
+       iteration with 3,685 violations and was stopped in the second. The
+       unit was run again to the end on the release RTL (below)
      - ``syn/pnr.sh sum``, ``716e302``
    * - ``interp``, third run, pins at four tracks
      - 34,984 after synthesis, 30,806 after clock tree synthesis, 30,919
        after global routing
-     - no result yet. Setup -0.009 ns (TNS -0.015 ns) and hold +0.201 ns at
-       the slow corner after global routing, no overflow. The run was in the
-       pin access of detailed routing when the results were written down
-       (04:05), after 2 hours 4 minutes
+     - no result. Setup -0.009 ns (TNS -0.015 ns) and hold +0.201 ns at
+       the slow corner after global routing, no overflow. The run was
+       stopped at the start of the first iteration of detailed routing,
+       after 2 hours 9 minutes
      - ``syn/pnr.sh interp``, ``ea00ed3``
    * - ``table_fetch``, third run, macros in rows at the top and bottom edge
      - 8,728 after synthesis, 13,684 after clock tree synthesis (2,070 hold
        buffers), 13,832 after global routing
-     - no result yet. Global routing routed every net with no overflow (both
+     - no result. Global routing routed every net with no overflow (both
        earlier runs failed there). Setup -0.205 ns (TNS -0.238 ns) and hold
-       +0.200 ns at the slow corner after global routing. The run was in the
-       pin access of detailed routing when the results were written down
-       (04:05), after 1 hour 27 minutes
+       +0.200 ns at the slow corner after global routing. The run was
+       stopped in the first iteration of detailed routing (3,796 violations
+       at 90 % of it), after 1 hour 39 minutes
      - ``syn/pnr.sh table_fetch``, ``716e302``
 
 Interpolator

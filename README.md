@@ -168,7 +168,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | 1,993,536 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.352 ns at the slow corner at 96 MHz, 0 failing endpoints, 701 s for synthesis and 115 min with timing on a machine loaded about fourfold, on commit `4c6dee1`, before the reset retiming flops and the skip qualifier. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
+| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
 | Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
@@ -213,7 +213,6 @@ merged, which has them.
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
 | Swap test of line control | Each queue entry tests in phase 0 whether its `w0` is the one write index that swaps at the next tick (`period - (LAG - GAP - 1)`), which takes one subtractor instead of one per entry. A pending line therefore swaps at exactly that tick. If it ever missed it, the line would never swap and would hold the queue until reset, where the age compare it replaced would only have swapped late. The line timing makes the miss impossible at the product values, which `line_queue_small` proves at small values, and the assertion `SwapOnTime` checks at every swap in every test. Line control does not check at elaboration that `GAP` is at least 2, `LAG` at least `2 GAP + 2` and the queue depth a power of two that holds the bound, which the argument needs when the parameters are set away from the package values (only the proofs do that). |
-| Product-size synthesis | The product-size figure is from commit `4c6dee1`. The reset retiming flops and the skip qualifier came after it, so the product size has not been timed on the RTL as it stands. The reduced build and the gate-level check are from commit `810b5cd`. |
 | Equivalence of the line control changes | The fetch schedule of line control moved into `nbf_line_fetch`, and the token delay of the interpolator and the summation into `nbf_token_delay`, with no intended change of behaviour. The top-level tests and the `line_records` proof pass on both. An equivalence check with eqy proved the interpolator at 2 x 2, and for the summation at 16 x 2 it proved 1,493 partitions and stopped at its 20-minute limit with the rest open. For line control at 2 channels, every partition but the next state of the line queue was proved, and that one ran out of memory at 12 GB (and out of time at a queue depth of 4), so the check is incomplete. The fetch pointer carried both ways through the tick was checked the same way (2,829 of 2,830 partitions, the same one open, stopped at 10.5 GB). |
 | Formal proofs not built | The datapath between line control and the stream output is in no proof, so the time to the end-of-line beat at the port is checked by the scoreboard only. That a fetch delayed by a commit reads table 0 of the new frame is tested (`regs_commit_fetch`), not proved. |
 | Bounded proofs | `fetch_tags` is bounded at 16 cycles with two outstanding bursts, and `sample_mem` at 80 cycles from a full ring. The k-induction of the sample memory did not finish in 40 minutes. |
