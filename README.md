@@ -55,9 +55,9 @@ the plan and the accuracy study are in `doc/`.
 
 The receive beamformer is feature complete, and every target has been
 measured with the make target named in the results below. It is not released,
-because its release criteria are not all met: not every unit passes
-`make pnr` on the RTL as it stands (see Layout in the known issues), and the
-product-size synthesis and the gate-level check have not run on it. No known
+because not every unit passes `make pnr` on the RTL as it stands (see Layout
+in the known issues). The product-size synthesis meets 96 MHz and the
+gate-level check passes on that RTL. No known
 issue is a hang or a line whose data is wrong without a flag. The one listed
 way to lose end-of-line beats with no gap in the line numbers is a stream
 stall across more than 2^24 - 1 line ends that loses a multiple of 65,536 of
@@ -171,21 +171,19 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
 | Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
-| Layout, stream output | 22,052 cells, every net routed, no DRC violation, setup +2.055 ns (slow) and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast) at 96 MHz, on commit `ad009fe` | `make pnr UNIT=stream_out` |
-| Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), with the reset retiming flop, on commit `92a1c88` | `make pnr UNIT=ingest` |
+| Layout, stream output | 22,256 cells, every net routed, no DRC violation, setup +1.895 ns (slow) and +2.816 ns (fast), hold +0.356 ns (slow) and +0.140 ns (fast) at 96 MHz, on commit `a4011f8` | `make pnr UNIT=stream_out` |
+| Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), on commit `a4011f8` | `make pnr UNIT=ingest` |
 | Layout, register file (2 channels) | 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow, missed) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. The second run, with the registered read path, had -0.020 ns after global routing and was stopped | `make pnr UNIT=regs` |
-| Layout, delay generator (2 channels, 2 beams) | 3,271 cells, every net routed, no DRC violation, setup +1.693 ns (slow) and +2.581 ns (fast), hold +0.423 ns (slow) and +0.176 ns (fast), with the reset retiming flop, on commit `92a1c88` | `make pnr UNIT=delay_gen` |
-| Layout, summation (2 channels, 2 beams) | 7,797 cells, every net routed, no DRC violation, setup +0.722 ns (slow) and +4.298 ns (fast), hold +0.379 ns (slow) and +0.162 ns (fast), on commit `810b5cd` | `make pnr UNIT=sum` |
-| Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,003 cells, every net routed, no DRC violation, setup +0.757 ns (slow) and +4.283 ns (fast), hold +0.303 ns (slow) and +0.118 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 2.85 mV, on commit `8743ff3` | `make pnr UNIT=sample_mem` |
+| Layout, delay generator (2 channels, 2 beams) | 3,271 cells, every net routed, no DRC violation, setup +1.693 ns (slow) and +2.581 ns (fast), hold +0.423 ns (slow) and +0.176 ns (fast), on commit `a4011f8` | `make pnr UNIT=delay_gen` |
+| Layout, summation (2 channels, 2 beams) | 7,874 cells, every net routed, no DRC violation, setup +1.605 ns (slow) and +2.771 ns (fast), hold +0.382 ns (slow) and +0.168 ns (fast), on commit `a4011f8` | `make pnr UNIT=sum` |
+| Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,132 cells, every net routed, no DRC violation, setup +0.990 ns (slow) and +2.917 ns (fast), hold +0.416 ns (slow) and +0.123 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 3.50 mV, on commit `a4011f8` | `make pnr UNIT=sample_mem` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
-beam at a bound of 3/16 sample. The accuracy and delay figures, the reduced
-synthesis and the gate-level check were measured again on commit `810b5cd`,
-with the same accuracy and delay figures as before. The product-size synthesis
-ran on commit `4c6dee1`. None of these targets has run on the reset retiming
-flops or the skip qualifier. The targets of `make ci` ran on the tree as
-merged, which has them.
+beam at a bound of 3/16 sample. The accuracy and delay figures were measured
+again on commit `0f8d678`, whose RTL is the release's, with the same figures
+as on `810b5cd`. The synthesis at both sizes, the gate-level check and the
+layouts named in their rows ran on `a4011f8`, which has the same RTL.
 
 ### Transmit beamformer
 
