@@ -777,6 +777,82 @@ right edges of a die that is now 2,250 um wide, so a port can be more than
 1,000 um from the logic it feeds. After clock tree synthesis the unit had
 +0.002 ns.
 
+Layout on the release RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit but the interpolator and the table fetch ran again on commit
+``a4011f8``, whose RTL is the release's (the units' files have not changed
+since). The interpolator and the table fetch had had three runs each on the
+same RTL and were not run again, and their misses are listed above. Five ran side by side from the start with two cores each, and the
+ingest and the delay generator joined an hour later, beside the two
+syntheses of the whole block. ``make pnr-report`` on the work folders gives:
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   stream_out     22256      0     389632      1.895      2.816     0.356     0.140     0        0  met    a4011f8
+   ingest          2848      0      42520      2.303      2.804     0.426     0.178     0        0  met    a4011f8
+   delay_gen       3271      0      51184      1.693      2.581     0.423     0.176     0        0  met    a4011f8
+   sum             7874      0     128207      1.605      2.771     0.382     0.168     0        0  met    a4011f8
+   sample_mem      9132      2     345409      0.990      2.917     0.416     0.123     0        0  met    a4011f8
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Run time
+   * - ``stream_out``
+     - 12,992 after synthesis, 22,256 at the end
+     - passes. Detailed routing went from 9,538 violations to none in eight
+       iterations
+     - 91 min
+   * - ``ingest``, ``delay_gen``
+     - 2,848 and 3,271 at the end
+     - pass, with the same figures as on ``92a1c88``. Their files had not
+       changed, but the package had (the line flag ``TX_SKIPPED`` and one
+       more counter), so they ran again
+     - 20 min each
+   * - ``sum``
+     - 6,103 after synthesis, 7,874 at the end
+     - passes. 3,861 violations after the first iteration of detailed
+       routing, none after the ninth
+     - 68 min
+   * - ``sample_mem``
+     - 5,139 after synthesis, 9,132 at the end
+     - passes. The power check finds every shape of ``VDD`` and ``VSS``
+       connected, with a worst IR drop of 3.50 mV on ``VDD`` and 2.94 mV on
+       ``VSS``
+     - 66 min
+   * - ``regs``, third run
+     - 11,994 after synthesis, 18,792 after clock tree synthesis and hold
+       repair, 18,808 after global routing
+     - no result. Setup +0.035 ns after clock tree synthesis and -0.011 ns
+       after global routing (slow corner), on the APB write decode from
+       ``paddr_i`` into ``log_mem_q`` of the error log, 17 cell levels after
+       the 3.5 ns input budget, whose endpoint also carries a 0.62 ns hold
+       delay cell for a short path from another port. Hold +0.201 ns. The
+       reset recovery behind the retiming flop has +1.58 ns. Detailed
+       routing went from 13,222 violations to 57 in five iterations and
+       stayed at 57 in the stubborn-tile iterations that followed, where it
+       was when this was written. Registering the write decode in the setup
+       phase, as the read path already is, would take ``paddr_i`` off these
+       paths
+     - more than 2 hours
+   * - ``line_ctrl``, fifth run
+     - 38,594 after synthesis, 42,291 after clock tree synthesis and hold
+       repair, 42,422 after global routing
+     - no result. Setup -0.209 ns after placement (``commit_i`` into the
+       queue entries), +0.012 ns after clock tree synthesis and timing repair,
+       and -0.014 ns (TNS -0.02 ns) after global routing, from ``period_i``
+       into the registered swap tests ``swap_ready_q``, which compare every
+       entry's ``w0`` with ``period_i`` minus a constant. Hold +0.195 ns.
+       Detailed routing had 47,842 violations after its first iteration
+       when this was written. Comparing with one register made from the
+       period in phase 0 would take the input off that path
+     - more than 2 hours
+
 Gate-level check
 ----------------
 
