@@ -782,8 +782,10 @@ Layout on the release RTL
 
 Every unit but the interpolator and the table fetch ran again on commit
 ``a4011f8``, whose RTL is the release's (the units' files have not changed
-since). The interpolator and the table fetch had had three runs each on the
-same RTL and were not run again, and their misses are listed above. Five ran side by side from the start with two cores each, and the
+since). The interpolator and the table fetch had had three runs each, the
+last on their release files (only the package has changed since, in the line
+flags and the counter count), and were not run again. Their misses are
+listed above. Five ran side by side from the start with two cores each, and the
 ingest and the delay generator joined an hour later, beside the two
 syntheses of the whole block. ``make pnr-report`` on the work folders gives:
 
