@@ -161,7 +161,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
-| Coverage of the receive RTL | 99.5 % of lines (383 of 385) and 99.0 % of branches (683 of 690) over the 99 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
+| Coverage of the receive RTL | 99.5 % of lines (384 of 386) and 99.0 % of branches (693 of 700) over the 103 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 14 of 15 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order (at product size, split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before), the line queue bound and the time from a trigger or retirement to its record at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`: at most 4 entries, every record within 16 periods), sample memory writes and reads (bounded at 80 cycles). `line_queue`, the same bound (30) and record time at product size, has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
 | Mutants, all 32 rows | 28 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
@@ -224,7 +224,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` on a clean clone with an empty HOME took 29 minutes 51 seconds (commit `a9f5c76`, both blocks) on an eight-core machine that was running four layouts beside it, within the half hour that `make ci` aims at. The proofs start at once, and the single `line_records` proof took 908 s of that run, `sample_mem` 616 s. `line_records` has since been split into four proofs of under 3 minutes each. The mutants of both blocks took 377 s and 244 s. Most of the receive mutants' time goes to eight rows (m04, m05, m08, m12, m13, m14, m19 and m30) that recompile almost every file. |
+| CI run time | `.ci/run` on a clean clone with an empty HOME took 20 minutes 33 seconds (commit `107ffdc`, both blocks) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once. The longest are `line_queue`, which its own limit stops after 10 minutes, and `sample_mem` (267 s). The mutants of both blocks took 298 s and 180 s. |
 
 ### Transmit beamformer
 
