@@ -837,7 +837,7 @@ syntheses of the whole block. ``make pnr-report`` on the work folders gives:
        delay cell for a short path from another port. Hold +0.201 ns. The
        reset recovery behind the retiming flop has +1.58 ns. Detailed
        routing went from 13,222 violations to 57 in five iterations and
-       stayed at 57 in the stubborn-tile iterations that followed, where it
+       stayed at 57 through the 20 stubborn-tile iterations that followed, where it
        was when this was written. Registering the write decode in the setup
        phase, as the read path already is, would take ``paddr_i`` off these
        paths

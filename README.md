@@ -206,7 +206,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Five of the nine units pass `make pnr` on the release RTL (commit `a4011f8`): the stream output, the ingest, the delay generator, the summation and the sample memory. Four miss it, each after at least two attempts, and are listed with their best figures. The register file (third run, on `a4011f8`, 18,808 cells after global routing) had -0.011 ns of setup slack at the slow corner after global routing, on the APB write decode from `paddr_i` into the error log (17 cell levels after the 3.5 ns input budget, with a 0.62 ns hold delay cell on the same endpoint), and detailed routing was down to 57 violations after its fifth iteration and in its stubborn-tile iterations when this was written. The reset recovery that failed its second run by 0.020 ns now has +1.58 ns behind the retiming flop. Its best figure at the end of the flow is still the -0.425 ns of its first run (APB read path, since registered). Line control (fifth run, on `a4011f8`) has 38,594 cells after synthesis, under the 40,000 of a layout unit, and 42,422 after global routing. Setup was +0.012 ns after clock tree synthesis and -0.014 ns (TNS -0.02 ns) after global routing, from `period_i` into the registered swap tests `swap_ready_q`, hold +0.195 ns, and its detailed routing had 47,842 violations after the first iteration when this was written. Comparing each entry's `w0` with one registered value made from the period in phase 0, instead of with `period_i` minus a constant, would take the input off that path. The interpolator (three runs) met setup after global routing in its first two runs (+0.275 ns) and had -0.009 ns in the third (pins at four tracks), and no run finished detailed routing (30,524 violations after the first iteration of the second). The table fetch (three runs) failed global routing twice and routed globally with no overflow in the third (macros in rows along the top and bottom edges), with -0.205 ns of setup after global routing from `start_i` into its reader, and that run was stopped in the first iteration of detailed routing. The figures and causes are in `doc/synthesis.rst`. |
+| Layout | Five of the nine units pass `make pnr` on the release RTL (commit `a4011f8`): the stream output, the ingest, the delay generator, the summation and the sample memory. Four miss it, each after at least two attempts, and are listed with their best figures. The register file (third run, on `a4011f8`, 18,808 cells after global routing) had -0.011 ns of setup slack at the slow corner after global routing, on the APB write decode from `paddr_i` into the error log (17 cell levels after the 3.5 ns input budget, with a 0.62 ns hold delay cell on the same endpoint), and detailed routing was down to 57 violations after its fifth iteration and still at 57 after 20 stubborn-tile iterations when this was written. The reset recovery that failed its second run by 0.020 ns now has +1.58 ns behind the retiming flop. Its best figure at the end of the flow is still the -0.425 ns of its first run (APB read path, since registered). Line control (fifth run, on `a4011f8`) has 38,594 cells after synthesis, under the 40,000 of a layout unit, and 42,422 after global routing. Setup was +0.012 ns after clock tree synthesis and -0.014 ns (TNS -0.02 ns) after global routing, from `period_i` into the registered swap tests `swap_ready_q`, hold +0.195 ns, and its detailed routing had 47,842 violations after the first iteration when this was written. Comparing each entry's `w0` with one registered value made from the period in phase 0, instead of with `period_i` minus a constant, would take the input off that path. The interpolator (three runs) met setup after global routing in its first two runs (+0.275 ns) and had -0.009 ns in the third (pins at four tracks), and no run finished detailed routing (30,524 violations after the first iteration of the second). The table fetch (three runs) failed global routing twice and routed globally with no overflow in the third (macros in rows along the top and bottom edges), with -0.205 ns of setup after global routing from `start_i` into its reader, and that run was stopped in the first iteration of detailed routing. The figures and causes are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
