@@ -80,7 +80,12 @@ module nbf_tf_reader
   logic [     WordsW-1:0] words_left;
   logic [  BurstLenW-1:0] to_boundary;
   logic [  BurstLenW-1:0] burst_beats;
+  logic                   issue_ready;
   logic                   issue;
+  logic                   flush;
+  logic [ BeatCountW-1:0] own_beats_run;
+  logic [ BeatCountW-1:0] own_beats_kept;
+  logic [ BeatCountW-1:0] discard_beats_kept;
   logic [ BeatCountW-1:0] own_beats_d;
   logic [ BeatCountW-1:0] discard_beats_d;
 
@@ -96,25 +101,26 @@ module nbf_tf_reader
   assign to_boundary = BurstLenW'(BURST_BEATS) - BurstLenW'(next_addr_q[BeatBytesLog2+:BurstLog2]);
   assign burst_beats = (words_left < WordsW'(to_boundary)) ? BurstLenW'(words_left) : to_boundary;
 
-  assign issue = live_q && !stop_i && !start_i && (!arvalid_q || m_axi_arready_i) &&
-                 (bursts_q < BurstCountW'(OUTSTANDING)) && (issued_q < limit);
+  // A start or a stop from the line controller arrives late in the cycle, so
+  // it only picks between counts made without it: the running fetch's, where
+  // a burst may issue, and the flushed one's, where none does.
+  assign issue_ready = live_q && (!arvalid_q || m_axi_arready_i) &&
+                       (bursts_q < BurstCountW'(OUTSTANDING)) && (issued_q < limit);
+  assign flush = start_i || stop_i;
+  assign issue = issue_ready && !flush;
 
   // Outstanding beats
+  assign own_beats_kept = own_beats_q - BeatCountW'(own_beat);
+  assign discard_beats_kept = discard_beats_q - BeatCountW'(discard_beat);
+  assign own_beats_run = own_beats_kept + (issue_ready ? BeatCountW'(burst_beats) : '0);
+
   always_comb begin
-    own_beats_d = own_beats_q;
-    discard_beats_d = discard_beats_q;
-    if (issue) begin
-      own_beats_d = own_beats_d + BeatCountW'(burst_beats);
-    end
-    if (own_beat) begin
-      own_beats_d = own_beats_d - 1'b1;
-    end
-    if (discard_beat) begin
-      discard_beats_d = discard_beats_d - 1'b1;
-    end
-    if (start_i || stop_i) begin
-      discard_beats_d = discard_beats_d + own_beats_d;
+    if (flush) begin
       own_beats_d = '0;
+      discard_beats_d = discard_beats_kept + own_beats_kept;
+    end else begin
+      own_beats_d = own_beats_run;
+      discard_beats_d = discard_beats_kept;
     end
   end
 
@@ -126,7 +132,8 @@ module nbf_tf_reader
     end else begin
       own_beats_q <= own_beats_d;
       discard_beats_q <= discard_beats_d;
-      bursts_q <= bursts_q + BurstCountW'(issue) - BurstCountW'(burst_done);
+      bursts_q <= flush ? bursts_q - BurstCountW'(burst_done) :
+                          bursts_q + BurstCountW'(issue_ready) - BurstCountW'(burst_done);
     end
   end
 
