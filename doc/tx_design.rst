@@ -248,3 +248,28 @@ clamping keeps its own count through a held or repeated abort.
 ``clamp_pending_o`` is high from the abort cycle until the last clamp cycle,
 so the sequencer can mark a slot ``BUSY`` without waiting for the clamp to
 show on the pins.
+
+Reset
+-----
+
+``nbf_rst_sync`` synchronizes the release of ``rst_ni`` with two flops in the
+top. Every unit (``nbf_tx_regs``, ``nbf_tx_fetch``, ``nbf_tx_seq`` and
+``nbf_tx_array``) takes that reset through its own ``nbf_rst_retime`` flop at
+its entry, asserted at once and released on the next edge, and the two pin
+synchronizers of the top share one more. The checker inside the fetch and the
+channels inside the array run on the retimed reset of their unit. Every flop
+of the block therefore leaves reset on the third edge after ``rst_ni`` rises,
+and the reset tree of each unit starts at a flop beside it instead of at the
+synchronizer. This is for the recovery paths into the channel flops, which
+missed setup in the first layout of the block. As in the receive beamformer,
+the assertions of a unit are gated by the synchronized reset, one cycle
+before the unit leaves reset.
+
+The pin synchronizers must leave reset with the units. Released a cycle
+earlier, they would hand the sequencer and the register file a sync or
+inhibit level sampled while those were still held, and a level held high
+across the release would no longer count as an edge in the first cycle out of
+reset.
+
+The proofs of the sequencer and the fetch drive the unit's ``rst_ni`` one
+cycle ahead and start their checks from the reset inside the unit.

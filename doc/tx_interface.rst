@@ -114,8 +114,10 @@ testbench drives them. A real asynchronous edge can land one cycle later.
 Reset
 -----
 
-The release of ``rst_ni`` is synchronized inside the block, so the internal
-reset ends on the second rising edge of ``clk_i`` after ``rst_ni`` rises. The
+The release of ``rst_ni`` is synchronized inside the block by two flops and
+retimed by one more flop at the entry of every unit and of the ``sync_i`` and
+``inhibit_i`` synchronizers, so the internal reset ends on the third rising
+edge of ``clk_i`` after ``rst_ni`` rises, on the same edge everywhere. The
 internal reset is asserted as soon as ``rst_ni`` falls, without waiting for a
 clock. While it is asserted:
 
@@ -124,12 +126,19 @@ clock. While it is asserted:
 - ``pready_o`` is low, so no APB access completes,
 - ``m_axi_arvalid_o`` and ``m_axi_rready_o`` are low.
 
+When ``rst_ni`` rises in cycle ``r``, cycle ``r + 3`` is the first cycle out
+of reset. In it ``m_axi_rready_o`` is high, an APB access phase completes
+(also one held in wait states across the release), and the levels of
+``sync_i`` and ``inhibit_i`` in it are the first the block takes. Their
+synchronizers restart low, so a level that is high across the release counts
+as a rising edge in cycle ``r + 3``. For example, ``inhibit_i`` held high
+through a reset raises ``INHIBIT`` in ``IRQ_STATUS`` after the release.
+
 Reset clears every register to the values in the register map, empties the
-descriptor buffer and ends any frame. The first APB access may complete in the
-first cycle after the internal reset ends. The AXI slave must be reset
-together with the block. If it still delivers beats of a burst issued before
-the reset, they are not accepted during the reset, and after it the event
-index check rejects any stale descriptor that arrives in a new burst.
+descriptor buffer and ends any frame. The AXI slave must be reset together
+with the block. If it still delivers beats of a burst issued before the
+reset, they are not accepted during the reset, and after it the event index
+check rejects any stale descriptor that arrives in a new burst.
 
 Pulser outputs
 --------------

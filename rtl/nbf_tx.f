@@ -2,6 +2,7 @@
 rtl/nbf_pkg.sv
 rtl/nbf_tx_pkg.sv
 rtl/nbf_rst_sync.sv
+rtl/nbf_rst_retime.sv
 rtl/nbf_sync.sv
 rtl/nbf_fifo.sv
 rtl/nbf_crc32.sv

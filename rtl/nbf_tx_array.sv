@@ -23,6 +23,15 @@ module nbf_tx_array
     output logic                             busy_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   tx_step_t [TxSteps-1:0] wave_q;
@@ -49,7 +58,7 @@ module nbf_tx_array
   for (genvar e = 0; e < NCH; e++) begin : g_channel
     nbf_tx_channel u_channel (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_ni         (rst_n),
         .start_i        (fire_i),
         .element_i      (elements_i[e]),
         .wave_i         (wave_q),
@@ -64,8 +73,8 @@ module nbf_tx_array
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       busy_q <= 1'b0;
     end else begin
       busy_q <= |busy_next;

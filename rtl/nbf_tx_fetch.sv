@@ -47,6 +47,15 @@ module nbf_tx_fetch
     output logic                    busy_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned Entries = 2;
@@ -81,8 +90,8 @@ module nbf_tx_fetch
 
   assign last_event = (frame_i.events == '0) ? '0 : frame_i.events - 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       last_event_q <= '0;
       last_frame_q <= '0;
       forever_q <= 1'b0;
@@ -170,8 +179,8 @@ module nbf_tx_fetch
   assign frame_last = fetch_q.event_no == last_event_q && !forever_q &&
                       fetch_q.frame == last_frame_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
       fetch_q <= '0;
       fetch_addr_q <= '0;
@@ -198,8 +207,8 @@ module nbf_tx_fetch
   end
 
   // Address channel
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       arvalid_q <= 1'b0;
       araddr_q  <= '0;
     end else if (issue) begin
@@ -218,11 +227,11 @@ module nbf_tx_fetch
   assign m_axi_arvalid_o = arvalid_q;
   // Ready follows the reset itself, so it is high from the first cycle out of
   // reset and stays high while a burst is drained
-  assign m_axi_rready_o = rst_ni;
+  assign m_axi_rready_o = rst_n;
 
   // Read channel
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       outstanding_q <= 1'b0;
       attached_q <= 1'b0;
       finish_q <= 1'b0;
@@ -264,7 +273,7 @@ module nbf_tx_fetch
       .NCH(NCH)
   ) u_check (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .frame_i     (frame_i),
       .start_i     (issue),
       .event_i     (fetch_q.event_no),
@@ -366,8 +375,8 @@ module nbf_tx_fetch
 
   assign first_after = (last_event == '0) ? '{frame: 1, event_no: 0} : '{frame: 0, event_no: 1};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       next_slot_q  <= '0;
       after_slot_q <= '0;
     end else if (frame_start_i) begin
@@ -401,8 +410,8 @@ module nbf_tx_fetch
     head_valid_d = count_d != '0 && complete_d[0] && head_matches;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       count_q <= '0;
       complete_q <= '0;
       info_q <= '0;
@@ -437,7 +446,7 @@ module nbf_tx_fetch
   `NBF_ASSERT(ArAligned, m_axi_arvalid_o |-> m_axi_araddr_o[7:0] == '0)
   `NBF_ASSERT(OneBurst, issue |-> !arvalid_q && !outstanding_q)
   `NBF_ASSERT(NoArWhileOutstanding, ar_done |-> !outstanding_q)
-  `NBF_ASSERT(ReadyOutOfReset, m_axi_rready_o == rst_ni)
+  `NBF_ASSERT(ReadyOutOfReset, m_axi_rready_o == rst_n)
   `NBF_ASSERT(ReadIdZero, m_axi_rvalid_i |-> m_axi_rid_i == 1'b0)
   `NBF_ASSERT(BusyMatchesBurst, busy_o == (arvalid_q || outstanding_q))
 

@@ -39,6 +39,15 @@ module nbf_tx_regs
     input  logic       [  TxEventW-1:0] current_event_i
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned CntW = 32;
@@ -180,7 +189,7 @@ module nbf_tx_regs
 
   // Ready follows the reset itself, so an access held across the release
   // completes in the first cycle out of reset
-  assign ready        = rst_ni;
+  assign ready        = rst_n;
 
   assign access       = psel_i && penable_i && ready;
   assign write_access = access && pwrite_i;
@@ -309,8 +318,8 @@ module nbf_tx_regs
       (pwdata_i[TxCtrlAbort] || (enable_q && !pwdata_i[TxCtrlEnable]));
   assign stop_request = ctrl_write && pwdata_i[TxCtrlStop];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       enable_q <= 1'b0;
       commit_q <= 1'b0;
       stop_q   <= 1'b0;
@@ -326,8 +335,8 @@ module nbf_tx_regs
   end
 
   // Shadow settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       shadow_q <= ShadowReset;
     end else if (write_hit) begin
       unique case (reg_addr)
@@ -383,8 +392,8 @@ module nbf_tx_regs
   // comparisons off the commit path. Access phases are at least two cycles
   // apart, so they are current at every commit. EXTERNAL and ALIGN are taken
   // as the commit's own write leaves them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       effective_q <= effective(ShadowReset);
     end else begin
       effective_q <= effective(shadow_q);
@@ -397,8 +406,8 @@ module nbf_tx_regs
     commit_settings.align    = pwdata_i[TxCtrlAlign];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       committed_q <= effective(ShadowReset);
     end else if (commit_request) begin
       committed_q <= commit_settings;
@@ -406,8 +415,8 @@ module nbf_tx_regs
   end
 
   // Last record
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       last_valid_q <= 1'b0;
       last_q       <= '0;
     end else if (record_valid_i) begin
@@ -440,8 +449,8 @@ module nbf_tx_regs
     assign cnt_step_max[i] = cnt_inc[i] && !cnt_clear && count_q == CntMax - 1'b1;
     assign cnt_value[i]    = count_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         count_q <= '0;
       end else if (cnt_clear) begin
         count_q <= CntW'(cnt_inc[i]);
@@ -464,8 +473,8 @@ module nbf_tx_regs
   assign log_lose = flagged && !log_clear && log_count_kept == LogFull;
   assign log_write_ptr = log_clear ? '0 : log_tail_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       log_head_q     <= '0;
       log_tail_q     <= '0;
       log_count_q    <= '0;
@@ -508,8 +517,8 @@ module nbf_tx_regs
   // Inhibit edge
   // The synchronizer resets low like this flop, so STATUS.INHIBIT reads 0 out of reset and
   // an inhibit held high through reset raises INHIBIT once it has passed the synchronizer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       inhibit_q <= 1'b0;
     end else begin
       inhibit_q <= status_i.inhibit;
@@ -537,8 +546,8 @@ module nbf_tx_regs
   assign irq_enable_d = (write_hit && reg_addr == TxRegIrqEnable && pstrb_i[0]) ?
       pwdata_i[TxNumIrqs-1:0] : irq_enable_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;

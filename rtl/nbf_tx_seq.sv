@@ -43,6 +43,15 @@ module nbf_tx_seq
     output logic          [TxEventW-1:0] current_event_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned RxTimerW = TxT0W + 1;
@@ -436,8 +445,8 @@ module nbf_tx_seq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q         <= SeqIdle;
       running_q       <= 1'b0;
       pending_q       <= 1'b0;
@@ -507,8 +516,8 @@ module nbf_tx_seq
   end
 
   // Frame settings and their per-frame constants
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_q         <= '0;
       pending_frame_q <= '0;
       last_event_q    <= '0;
@@ -583,8 +592,8 @@ module nbf_tx_seq
   // Slots waiting for their record, oldest first
   assign chk_push = record_valid_o ? chk_open_q[0] - 1'b1 : chk_open_q[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       chk_open_q       <= '0;
       chk_frame_q      <= '{default: '0};
       chk_event_q      <= '{default: '0};

@@ -58,6 +58,7 @@ module nbf_tx_top
 
   // Reset and synchronizers
   logic                         rst_n;
+  logic                         pin_rst_n;
   logic                         sync_level;
   logic                         inhibit_level;
 
@@ -104,16 +105,25 @@ module nbf_tx_top
       .rst_no(rst_n)
   );
 
+  // The pin synchronizers take a retiming flop of their own, so they leave
+  // reset on the same edge as the units and hand over no level sampled while
+  // the units were still held.
+  nbf_rst_retime u_pin_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .rst_no(pin_rst_n)
+  );
+
   nbf_sync u_sync_sync (
       .clk_i  (clk_i),
-      .rst_ni (rst_n),
+      .rst_ni (pin_rst_n),
       .async_i(sync_i),
       .sync_o (sync_level)
   );
 
   nbf_sync u_inhibit_sync (
       .clk_i  (clk_i),
-      .rst_ni (rst_n),
+      .rst_ni (pin_rst_n),
       .async_i(inhibit_i),
       .sync_o (inhibit_level)
   );
@@ -238,8 +248,8 @@ module nbf_tx_top
   // The sequencer takes the sync edge one cycle after the level and holds an abort on the array
   // one cycle before its outputs are forced.
   `NBF_ASSERT(SyncLatency, $rose(sync_i) |-> ##(TxSyncLatency - 1) $rose(sync_level),
-              clk_i, rst_n)
+              clk_i, pin_rst_n)
   `NBF_ASSERT(InhibitLatency, $rose(inhibit_i) |-> ##(TxInhibitLatency - 1) array_abort,
-              clk_i, rst_n)
+              clk_i, pin_rst_n)
 
 endmodule

@@ -1,8 +1,13 @@
 // Properties of the sequencer and fetch, and the cover points, bound into the transmit beamformer
-bind nbf_tx_seq nbf_tx_seq_props u_props (.*);
+// The properties start from the reset inside each unit, behind its retiming flop
+bind nbf_tx_seq nbf_tx_seq_props u_props (
+    .*,
+    .rst_ni(rst_n)
+);
 
 bind nbf_tx_fetch nbf_tx_fetch_props u_props (
     .*,
+    .rst_ni       (rst_n),
     .check_beat_i (own_beat),
     .check_index_i(beat_q)
 );

@@ -4,6 +4,7 @@ module nbf_tx_fetch_fv
 (
     input logic                  clk_i,
     input logic                  rst_ni,
+    input logic                  rst_pre_ni,
     input logic                  frame_start_i,
     input logic                  flush_i,
     input logic                  slot_i,
@@ -39,7 +40,7 @@ module nbf_tx_fetch_fv
       .NCH(Nch)
   ) u_fetch (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_pre_ni),
       .frame_start_i  (frame_start_i),
       .flush_i        (flush_i),
       .slot_i         (slot_i),
@@ -107,6 +108,10 @@ module nbf_tx_fetch_fv
       running_q <= 1'b0;
     end
   end
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the properties start
+  always_comb assume (rst_ni == u_fetch.rst_n);
 
   // Reset first, then small frames at base 0 and stride 256 that change only at a frame start,
   // and slots in order while a frame runs

@@ -4,6 +4,7 @@ module nbf_tx_seq_fv
 (
     input logic          clk_i,
     input logic          rst_ni,
+    input logic          rst_pre_ni,
     input logic          enable_i,
     input logic          commit_i,
     input logic          stop_i,
@@ -43,7 +44,7 @@ module nbf_tx_seq_fv
 
   nbf_tx_seq u_seq (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_pre_ni),
       .enable_i       (enable_i),
       .commit_i       (commit_i),
       .stop_i         (stop_i),
@@ -108,6 +109,10 @@ module nbf_tx_seq_fv
     frame_start_q <= frame_start;
     sample_q      <= sample_i;
   end
+
+  // The unit retimes its reset by one flop, so it takes rst_pre_ni one cycle ahead
+  // and rst_ni is the reset inside it, from which the properties start
+  always_comb assume (rst_ni == u_seq.rst_n);
 
   // Register file: one action a cycle and effective settings, kept small. The
   // intervals stay above FireLatency + T0_OFFSET as the format check and the

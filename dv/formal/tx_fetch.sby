@@ -22,13 +22,14 @@ depth 18
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D NBF_FORMAL nbf_tx_pkg.sv nbf_tx_check_fv.sv nbf_tx_fetch.sv nbf_tx_fetch_props.sv nbf_tx_fetch_fv.sv --top nbf_tx_fetch_fv
+read_slang -D SYNTHESIS -D NBF_FORMAL nbf_tx_pkg.sv nbf_rst_retime.sv nbf_tx_check_fv.sv nbf_tx_fetch.sv nbf_tx_fetch_props.sv nbf_tx_fetch_fv.sv --top nbf_tx_fetch_fv
 prep -top nbf_tx_fetch_fv
 async2sync
 
 [files]
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_tx_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_tx_fetch.sv
 nbf_tx_check_fv.sv
 nbf_tx_fetch_props.sv

@@ -30,13 +30,14 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D NBF_FORMAL nbf_tx_pkg.sv nbf_tx_seq.sv nbf_tx_seq_props.sv nbf_tx_seq_fv.sv --top nbf_tx_seq_fv
+read_slang -D SYNTHESIS -D NBF_FORMAL nbf_tx_pkg.sv nbf_rst_retime.sv nbf_tx_seq.sv nbf_tx_seq_props.sv nbf_tx_seq_fv.sv --top nbf_tx_seq_fv
 prep -top nbf_tx_seq_fv
 async2sync
 
 [files]
 ../../rtl/nbf_assert.svh
 ../../rtl/nbf_tx_pkg.sv
+../../rtl/nbf_rst_retime.sv
 ../../rtl/nbf_tx_seq.sv
 nbf_tx_seq_props.sv
 nbf_tx_seq_fv.sv

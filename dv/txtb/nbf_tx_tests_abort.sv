@@ -247,7 +247,8 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
     env.expect_that(env.model.drained_bursts >= 3, "bursts drained");
   endtask
 
-  // Reset of the block alone with a burst half delivered, then APB in the first cycle after it
+  // Reset of the block alone with a burst half delivered, then APB in the first cycle after it.
+  // An inhibit held high across the release counts as a rising edge in that cycle.
   task reset_midburst();
     nbf_tx_frame f = new_frame(4, 0);
     bit [31:0] v;
@@ -258,18 +259,21 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
     env.wait_slots(3);
     while (!(env.model.burst_out && env.model.burst_beats >= 4)) env.wait_cycles(1);
     rise = env.now() + 5;
+    env.pins.inhibit_pulse(rise - 3, 8);
     fork
       env.pulse_reset(env.now() + 1, 4);
       begin
         env.wait_until(rise - 1);
         env.apb.read(TxRegId, v);
-        env.expect_that(env.apb.last_access == rise + 2,
+        env.expect_that(env.apb.last_access == rise + 3,
                         $sformatf("read held over the reset completes in cycle %0d, the first after it",
-                                  rise + 2));
+                                  rise + 3));
       end
     join
-    env.apb.write(TxRegFrameBase, 32'h0012_3400, 4'hF, rise + 5);
+    env.apb.write(TxRegFrameBase, 32'h0012_3400, 4'hF, rise + 6);
     env.apb.read(TxRegFrameBase, v);
+    env.apb.read(TxRegIrqStatus, v);
+    env.expect_that(v[IrqInhibit], "inhibit held across the release raises INHIBIT");
     env.read_all();
     env.expect_that(env.model.frame_starts.size() == 1 && !env.model.running, "reset ends the frame");
     env.mem.gap_percent = 0;

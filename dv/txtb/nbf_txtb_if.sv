@@ -9,7 +9,7 @@ interface nbf_tx_if (
   longint cycle;
   logic rst_n;
   logic block_rst_n;
-  logic [1:0] rst_sync;
+  logic [2:0] rst_sync;
 
   // APB4
   logic psel;
@@ -62,12 +62,13 @@ interface nbf_tx_if (
   always @(posedge clk) checks_on <= 1'b1;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the second rising edge after rst_n rises
+  // The block leaves reset on the third rising edge after rst_n rises: two edges
+  // in the synchronizer of the top and one in the retiming flop of every unit
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rst_sync <= 2'b00;
-    else rst_sync <= {rst_sync[0], 1'b1};
+    if (!rst_n) rst_sync <= 3'b000;
+    else rst_sync <= {rst_sync[1:0], 1'b1};
   end
-  assign block_rst_n = rst_sync[1];
+  assign block_rst_n = rst_sync[2];
 
   clocking apb_cb @(posedge clk);
     default input #1step output #1;

@@ -28,7 +28,10 @@ calls for and that it is issued on time.
 
 The interface `nbf_tx_if` carries the APB and AXI protocol assertions, the
 reset behaviour of the outputs and the pulser interlock (one control per
-element, never one polarity straight after the other).
+element, never one polarity straight after the other). It models the internal
+reset with three flops of its own, the two of the synchronizer and the
+retiming flop of the units, so the model and the checks leave reset on the
+third edge after `rst_ni` rises, as the block does.
 
 ## Cycle numbering
 
@@ -122,7 +125,7 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `clamp_ends_at_slot` | interval 256 and `ABORT_CLAMP` 20, with inhibits placed so that the clamp ends two cycles and one cycle before the next slot start (the slot fires) and in its cycle (`BUSY`) |
 | `ctrl_at_slot` | `COMMIT`, `STOP` and `ABORT` acting from two cycles before to two cycles after a slot start, checked against the meeting table |
 | `ctrl_mid_burst` | the same writes while a burst is held half delivered |
-| `reset_midburst` | `rst_ni` with a burst half delivered, a read held over the release that must complete in the first cycle after it, and a clean frame after |
+| `reset_midburst` | `rst_ni` with a burst half delivered and `inhibit_i` held high across it, a read held over the release that must complete in the first cycle after it (the third edge after `rst_ni` rises), `INHIBIT` raised by the held inhibit, and a clean frame after |
 | `random_state` | register values out of reset twice, the second time in mid-frame |
 | `regs_access` | reset values, unmapped offsets, read-only writes, every byte lane and address bits 1:0 |
 | `regs_effective` | `FRAME_EVENTS`, `DEAD_TIME`, `FALLBACK_INTERVAL`, `SYNC_TIMEOUT` and `ABORT_CLAMP` at their special values |
