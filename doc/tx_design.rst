@@ -249,6 +249,20 @@ clamping keeps its own count through a held or repeated abort.
 so the sequencer can mark a slot ``BUSY`` without waiting for the clamp to
 show on the pins.
 
+Register file
+-------------
+
+The eleven event counters are 32 bits wide and saturate. A counter steps with
+its event only while it is below 0xFFFFFFFF, and the step onto 0xFFFFFFFF
+raises ``COUNTER_SAT``. A counter clear loads the count of its own cycle, so a
+clear that meets an event leaves 1. No simulation of sensible length brings a
+counter near the top, so the saturation rests on the ``tx_counters`` proof. It
+shows on ``nbf_tx_regs`` at full width, by induction, that every counter steps
+by one exactly with its event from the ports, holds at the top without
+wrapping and raises ``COUNTER_SAT`` only on the step onto it, and that the
+lost count of the error log saturates at 0xFFFF in the same way. The test
+``counter_saturation`` checks the counts against the model below the top.
+
 Reset
 -----
 
@@ -271,5 +285,6 @@ inhibit level sampled while those were still held, and a level held high
 across the release would no longer count as an edge in the first cycle out of
 reset.
 
-The proofs of the sequencer and the fetch drive the unit's ``rst_ni`` one
-cycle ahead and start their checks from the reset inside the unit.
+The proofs of the sequencer, the fetch and the register file drive the
+unit's ``rst_ni`` one cycle ahead and start their checks from the reset
+inside the unit.

@@ -88,17 +88,6 @@ class nbf_tx_env;
     vif.rst_n = 1'b1;
   endtask
 
-  // Test-only force of counter i inside the register file, held over the next edge.
-  // The model takes the value in the same cycle, so no counted event may fall in
-  // the cycles around it.
-  task force_counter(int i, bit [31:0] value);
-    vif.counter_force_index = i;
-    vif.counter_force_value = value;
-    vif.counter_force_req = !vif.counter_force_req;
-    model.regs.counters[i] = value;
-    wait_cycles(2);
-  endtask
-
   // Settings and descriptors
   function void place(nbf_tx_frame f);
     foreach (f.descs[k]) begin

@@ -53,25 +53,6 @@ module nbf_txtb;
       .m_axi_rready_o (bus.rready)
   );
 
-  // Test-only force of one counter register inside the register file, the only
-  // hierarchical access of the testbench. It is held over one edge and released,
-  // and the register keeps the value from then on. The register file's own
-  // assertions are off for the jump, because a forced counter does not step by one.
-  for (genvar i = 0; i < TxNumCounters; i++) begin : g_counter_force
-    always @(bus.counter_force_req) begin
-      if (bus.counter_force_index == i) begin
-        $assertoff(0, dut.u_regs);
-        force dut.u_regs.g_counter[i].count_q = bus.counter_force_value;
-        @(posedge clk);
-        #1;
-        release dut.u_regs.g_counter[i].count_q;
-        repeat (2) @(posedge clk);
-        #1;
-        $asserton(0, dut.u_regs);
-      end
-    end
-  end
-
   initial begin
     string test;
     int seed;

@@ -53,11 +53,6 @@ interface nbf_tx_if (
   // reset flop that starts low never sees the fall of rst_n as an edge in simulation
   bit checks_on;
 
-  // Counter force request, served by the testbench top
-  bit counter_force_req;
-  int counter_force_index;
-  bit [31:0] counter_force_value;
-
   initial cycle = 0;
   always @(posedge clk) checks_on <= 1'b1;
   always @(posedge clk) cycle <= cycle + 1;

@@ -197,7 +197,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
 | Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks | 8 seeds, every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated | `make test-pair` |
 | Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (165 of 165) and 98.9 % of branches (269 of 272) over the 62 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
-| Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
+| Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
 | Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
 | Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
 
@@ -235,7 +235,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Bounded proofs | `tx_seq` is bounded at 20 cycles with intervals of up to 8 cycles, `T0_OFFSET` up to 2 and sync timeouts of 1 to 3, and its harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span within the interval). `tx_fetch` is bounded at 18 cycles at 2 elements with the descriptor checker replaced by a free outcome. A k-induction of the fetch failed for want of helper invariants. |
 | Frame number wrap | No kept test reaches the 16-bit wrap of the frame number, which takes about 16.8 million cycles at the shortest interval. |
 | Register latency in the testbench | The specification lets the register file show a record, an early sync, a frame end or a change of `STATUS` up to 3 cycles late, and the testbench accepts any of those cycles, so a lag within them is not caught. |
-| Counter force | `counter_saturation` forces each counter to 0xFFFFFFFD inside the design, the only place the testbench reaches into it, and switches off the register file's own assertions for three cycles around each force. |
+| Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
 | Pairing test scope | The pairing test runs the reduced builds only (16 transmit elements, 16 receive channels and 2 beams), checks receive line data by beat count rather than bit-exact, and has no `BUSY` slot or `STOP`. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |

@@ -59,7 +59,10 @@ specification leaves both open there.
 
 Tests that put a counter clear, a log pop or an interrupt clear in the same
 cycle as an event check the same-cycle rule separately, because the lag above
-would otherwise let two orders pass.
+would otherwise let two orders pass. `regs_same_cycle` and
+`counter_saturation` print one `SAME_CYCLE` line per trial. An access up to
+the record's own slot end must leave the record's effect, one more than 3
+cycles after it must win, and in between either is allowed.
 
 ## Running
 
@@ -135,7 +138,7 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `regs_counter_clear` | counter clear and log clear each leave the other alone, clears without lane 0 do nothing, `COUNTER_CLEAR` reads 0, and a counter clear at a record and 4 cycles after one |
 | `regs_ctrl_strobes` | `ENABLE`, `COMMIT`, `STOP` and `ABORT` act only with lane 0 written, and shadow registers take only the strobed lanes |
 | `random_frames` | random frames as in the fault campaign but without damage |
-| `counter_saturation` | each counter forced to 0xFFFFFFFD, then four events of its kind: it must reach 0xFFFFFFFF with `COUNTER_SAT`, stay there and not raise `COUNTER_SAT` again, then a counter clear around a record that steps `CNT_SKIPPED` from 0xFFFFFFFE and from 0xFFFFFFFF |
+| `counter_saturation` | a frame in which every counter steps at least once per round of eight slots: after one and after three rounds every counter reads exactly the model's count, at least one per round, with no `COUNTER_SAT`, then a counter clear one cycle before, in, one cycle after and four cycles after a record that steps `CNT_SKIPPED`, and the counts again two rounds after the last clear |
 | `ext_waiting_ctrl` | `COMMIT` and `STOP` acting at due - 1, due, due + 1, one cycle before the sync timeout and at it, each with no sync or a sync allowing the cycle before, the cycle of or the cycle after the action |
 | `frame_end_regs` | `STATUS`, `IRQ_STATUS` (`FRAME_DONE`), the record registers and a counter read 4 cycles after a frame end: last repeat in both modes, `STOP` in a slot and before the first slot, `ABORT` in flight and in the final slot, and a switch to a committed frame |
 | `external_random` | random external frames with syncs on time, late, early, at and one before the timeout, missing, in bursts and as long levels, and inhibits in slots and across slot starts |
@@ -145,25 +148,20 @@ phase falls 4 cycles after the frame end, where only the value after the end
 is accepted. `CURRENT` is read in the final slot, because the specification
 leaves it open once the frame has ended.
 
-## Counter force
+## Counter saturation
 
 A counter cannot be brought near 0xFFFFFFFF by events in a test of sensible
-length, so `counter_saturation` forces the counter register inside the design
-(`dut.u_regs.g_counter[i].count_q`, counter `i` in the order of the counter
-list). This test-only force in `nbf_txtb.sv` is the only place where the
-testbench reaches into the design. The force is held over one clock edge and
-released, in a cycle 20 cycles into a slot where no counter steps, and the
-model takes the same value in the same cycle. The register file's assertions
-are switched off for that jump and on again two cycles later. Everything from
-the forced value on is compared as usual.
+length, and the testbench never reaches into the design, so no test sees a
+counter saturate or `COUNTER_SAT` rise. The proof `tx_counters` carries that
+claim on the register file at full width: every counter steps by one with its
+event, holds at the top without wrapping and raises `COUNTER_SAT` only on the
+step onto it. `counter_saturation` checks the counts below the top.
+
+## Frame number wrap
 
 A frame number wrap needs 65,537 slots of at least 256 cycles, about 16.8
 million cycles. The testbench runs roughly 12,000 cycles a second in either
 size, which would make it a test of over 20 minutes, so no test covers the wrap.
-
-`regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access up to the
-record's own slot end must leave the record's effect, one more than 3 cycles
-after it must win, and in between either is allowed.
 
 ## Fault campaign
 
