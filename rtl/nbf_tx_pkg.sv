@@ -1,9 +1,6 @@
 // Nagoya-BF transmit beamformer widths, constants and types
 package nbf_tx_pkg;
 
-  // Not every unit uses every constant, so unused ones are expected here
-  /* verilator lint_off UNUSEDPARAM */
-
   // Sizes
   localparam int unsigned TxSlots = 64;
   localparam int unsigned TxDelayW = 13;
@@ -24,7 +21,6 @@ package nbf_tx_pkg;
 
   // Timing seen at the ports, in cycles
   localparam int unsigned TxFireLatency = 4;
-  localparam int unsigned TxDescLatency = 2;
   localparam int unsigned TxSyncLatency = 3;
   localparam int unsigned TxInhibitLatency = 4;
   localparam int unsigned TxEndMargin = 16;
@@ -215,7 +211,5 @@ package nbf_tx_pkg;
     logic fetch_busy;
     logic running;
   } tx_status_t;
-
-  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -240,4 +240,3 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
 | APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |
-| Lint switch in the package | `nbf_tx_pkg.sv` switches off `UNUSEDPARAM` for the whole package, and `TxDescLatency` is used by no RTL. |
