@@ -154,7 +154,8 @@ pnr:
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
-# Gate-level check of the reduced netlist from make synth, outside CI
+# Gate-level check of the reduced netlists from make synth and
+# make synth-tx NBF_NCH=16, outside CI
 .PHONY: gls
 gls:
 	NBF_SYN_WORK=$(abspath $(BUILD))/syn NBF_GLS_WORK=$(abspath $(BUILD))/gls JOBS=$(JOBS) syn/gls.sh

@@ -288,3 +288,67 @@ reset.
 The proofs of the sequencer, the fetch and the register file drive the
 unit's ``rst_ni`` one cycle ahead and start their checks from the reset
 inside the unit.
+
+Gate-level check
+----------------
+
+``make gls`` checks the transmit netlist of ``make synth-tx NBF_NCH=16``
+beside the receive one. It reads
+``build/syn/results/ihp-sg13g2/nbf_tx_16/joined/nbf_tx_top_joined.v``, which
+must have been built from the RTL of the work tree, as
+``build/syn/commit_nbf_tx_16.txt`` records. ``NBF_GLS_BLOCKS`` selects ``rx``,
+``tx`` or both (the default), and a run without both fails.
+
+The reset check (``dv/gls/nbf_gls_tx_reset.sv``) runs the netlist in Icarus
+with the PDK cell models, so every flop starts unknown. It holds ``rst_ni``
+low for eight cycles with idle inputs, releases it, runs 200 cycles and reads
+the ID register. It fails if any output is unknown or any pulser or trigger
+output is high at a falling edge from the second cycle of reset on, if
+``pready_o`` and ``m_axi_rready_o`` are not high from exactly the third edge
+after the release, or if the ID read does not return 0x4E42_5458.
+
+The scoreboard test runs ``normal_frame`` seed 2 of the transmit testbench on
+the netlist in Verilator, with ``NBF_GLS`` defined so that the testbench takes
+the netlist's built-in size. Yosys rebuilds every cell from its Liberty
+function and flattens the netlist, which has no leaf modules. The scoreboard
+compares every element, the receive trigger and ``irq_o`` with the model in
+every cycle, as in RTL simulation, because the testbench never reaches into
+the design.
+
+On the netlist of commit ``d0f0323`` (31,476 cells, setup slack +1.795 ns at
+the slow corner) the whole transmit part took 2 minutes 19 seconds with two
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result on ``d0f0323``
+     - Run time
+   * - Reset from X, Icarus 13
+     - passed, 215 checks of every output with none unknown and no pulser or
+       trigger output high, ``pready_o`` and ``m_axi_rready_o`` high from the
+       third edge after the release, ID register reads 0x4E42_5458
+     - 8 s, build and run
+   * - Netlist for Verilator, Yosys
+     - written
+     - 14 s
+   * - Testbench build, Verilator 5.052
+     - built
+     - 116 s
+   * - ``normal_frame`` seed 2
+     - passed, 4,285 cycles, 68,432 element checks (2,594 driven), no
+       mismatch
+     - 1 s
+
+To see that the scoreboard catches a netlist fault, we removed the inverter in
+front of the ``tx_pos_o`` flop of element 3 in a copy of the Verilator
+netlist and ran the same test on it. It failed with element 3 at positive
+where the model expects off, from the first cycle out of reset.
+
+The five reset retiming flops come out of synthesis merged into one, because
+Yosys shares identical flops once the block is flattened and the ``keep`` on
+the flop's net in ``nbf_rst_retime`` does not stop that. The netlist is
+correct, but it still drives the reset of every unit from one flop. In a small
+test a ``keep`` attribute on the ``always_ff`` of the flop kept the copies
+apart.

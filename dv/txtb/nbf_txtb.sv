@@ -14,9 +14,14 @@ module nbf_txtb;
 
   nbf_tx_if bus (clk);
 
+`ifdef NBF_GLS
+  // The synthesized netlist has its size built in
+  nbf_tx_top dut (
+`else
   nbf_tx_top #(
       .NCH(TbNch)
   ) dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (bus.rst_n),
       .tx_pos_o       (bus.tx_pos),

@@ -124,7 +124,7 @@ beamformer.
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `dv/coverage/` | coverage exclusions and cover-point waivers with their reasons, and the checker |
 | `dv/mutants/` | deliberate test bugs, their runner and the equivalence proofs |
-| `dv/gls/` | gate-level reset check and SRAM models for the netlist |
+| `dv/gls/` | gate-level reset checks of both blocks and SRAM models for the netlist |
 | `doc/` | specification and design documents |
 | `syn/` | OpenROAD flow configuration, constraints, synthesis, layout and timing scripts |
 | `sw/` | register headers of both blocks |
@@ -200,6 +200,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
 | Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
 | Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
+| Gate-level check of the 16-element netlist | reset from X in Icarus: every output known and every pulser and trigger output low at all 215 checks, `pready_o` and `m_axi_rready_o` high from the third edge after the release, ID reads 0x4E42_5458. `normal_frame` seed 2 on the netlist in Verilator: 4,285 cycles, 68,432 element checks (2,594 driven), no mismatch. Netlist of commit `d0f0323` (31,476 cells, setup +1.795 ns at the slow corner), 2 min 19 s for the transmit part | `make gls` |
 
 ## Known issues
 
@@ -231,7 +232,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 
 | Item | Reason |
 | --- | --- |
-| Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. That run was stopped in the second iteration of detailed routing (24,221 violations after the first). Every unit and the pin synchronizers now take the reset through a retiming flop of their own at their entry, as in the receive beamformer, but no transmit layout has run since, and none has reached the end of the flow. |
+| Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. That run was stopped in the second iteration of detailed routing (24,221 violations after the first). Every unit and the pin synchronizers now take the reset through a retiming flop of their own at their entry, as in the receive beamformer, but no transmit layout has run since, and none has reached the end of the flow. In `make synth-tx` the five retiming flops come out merged into one, because Yosys shares identical flops once the block is flattened, so the netlist still drives the reset of every unit from one flop (see Gate-level check in the transmit beamformer design). |
 | Bounded proofs | `tx_seq` is bounded at 20 cycles with intervals of up to 8 cycles, `T0_OFFSET` up to 2 and sync timeouts of 1 to 3, and its harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span within the interval). `tx_fetch` is bounded at 18 cycles at 2 elements with the descriptor checker replaced by a free outcome. A k-induction of the fetch failed for want of helper invariants. |
 | Frame number wrap | No kept test reaches the 16-bit wrap of the frame number, which takes about 16.8 million cycles at the shortest interval. |
 | Register latency in the testbench | The specification lets the register file show a record, an early sync, a frame end or a change of `STATUS` up to 3 cycles late, and the testbench accepts any of those cycles, so a lag within them is not caught. |

@@ -76,6 +76,9 @@ prints `TEST PASSED`. One that prints `TEST FAILED` and is named in
 `dv/tests/tx_known_failures.txt` is counted as a known failure. A crash, a
 time-out or a missing verdict always fails. A single test runs from the build
 folder as `Vnbf_txtb +TEST=normal_frame +SEED=1 +verilator+rand+reset+2`.
+With `NBF_GLS` defined the testbench takes a synthesized netlist of
+`nbf_tx_top` with its size built in, which `make gls` uses to run
+`normal_frame` on the 16-element netlist.
 
 | Plusarg | Effect |
 | --- | --- |
