@@ -19,6 +19,9 @@ module nbf_rst_retime (
   (* keep *) logic rst_q;
   /* verilator lint_on SYNCASYNCNET */
 
+  // The attribute on the net alone does not stop a flattened netlist from
+  // sharing one flop, so the process carries it too.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_q <= 1'b0;
