@@ -405,6 +405,20 @@ and the depth only has to cover that history and the reset. The same
 properties are written as concurrent assertions in the RTL, which run in
 every Verilator test.
 
+The register file decodes the address in every cycle and registers the
+decode beside the read mux: the write target (one flag per writable
+register or group), the error log pop, the coefficient index, ``mapped`` and
+``writable``. An access phase then reads, writes and answers from the copy
+made in the cycle before it, which is the setup phase or a wait state, so
+``paddr_i`` only reaches flops. This relies on the requester keeping the
+address stable from the setup phase to the end of the access, as APB4
+requires (``TargetHeld`` checks it in simulation). A write to ``CTRL`` in
+the access phase of cycle A, for example, still sets ``ENABLE`` in cycle
+A+1. The proofs below therefore all drive the APB4 protocol at the ports.
+The decode moved into registers after the third layout run of the unit,
+which failed by -0.011 ns after global routing from ``paddr_i`` into the
+error log.
+
 .. list-table::
    :header-rows: 1
 
@@ -413,7 +427,7 @@ every Verilator test.
      - Property
      - Depth
    * - ``regs_counters``
-     - ``nbf_regs``
+     - ``nbf_regs`` under the APB4 protocol
      - The 16 event counters at their full 32 bits and the 16-bit lost count
        of the error log step by at most one, hold at their top value and
        never wrap. A clear with an event leaves 1. A counter stepping to
@@ -421,7 +435,7 @@ every Verilator test.
        end-of-line beat and the APB write at the ports
      - 4
    * - ``regs_irq``
-     - ``nbf_regs``
+     - ``nbf_regs`` under the APB4 protocol
      - An interrupt event sets its status bit even when its clear lands in
        the same cycle, a clear alone drops the bit, a bit with neither holds,
        and ``irq_o`` is the OR of the enabled bits. Events and clears match

@@ -102,6 +102,25 @@ module nbf_regs
     logic [LineW-1:0]    line_no;
   } log_entry_t;
 
+  // Write targets of the decoded address, at most one set
+  typedef struct packed {
+    logic ctrl;
+    logic frame_base;
+    logic frame_stride;
+    logic frame_lines;
+    logic frame_mode;
+    logic frame_length;
+    logic stuck_run;
+    logic watchdog;
+    logic out_shift;
+    logic ch_enable_lo;
+    logic ch_enable_hi;
+    logic irq_status;
+    logic irq_enable;
+    logic counter_clear;
+    logic coef;
+  } target_t;
+
   // APB access
   logic                                    ready;
   logic                                    access;
@@ -110,14 +129,19 @@ module nbf_regs
   logic       [           11:0]            reg_addr;
   logic                                    mapped;
   logic                                    writable;
-  logic                                    write_hit;
+  target_t                                 write_target;
+  logic                                    pop_select;
   logic       [   ApbDataW-1:0]            read_data;
   logic       [   ApbDataW-1:0]            read_data_q;
   logic                                    mapped_q;
   logic                                    writable_q;
+  target_t                                 write_target_q;
+  logic                                    pop_select_q;
   logic       [    CntIdxW-1:0]            cnt_index;
   logic       [   CoefIdxW-1:0]            coef_index;
+  logic       [   CoefIdxW-1:0]            coef_index_q;
   logic                                    strobe_low;
+  logic                                    ctrl_write;
 
   // Control
   logic                                    enable_q;
@@ -216,63 +240,64 @@ module nbf_regs
 
   // Address decode and read mux
   always_comb begin
-    mapped    = 1'b1;
-    writable  = 1'b0;
-    read_data = '0;
+    mapped       = 1'b1;
+    write_target = '0;
+    pop_select   = 1'b0;
+    read_data    = '0;
     unique case (reg_addr)
       RegId: read_data = IdValue;
       RegVersion: read_data = VersionValue;
       RegCtrl: begin
-        writable  = 1'b1;
+        write_target.ctrl = 1'b1;
         read_data = 32'(enable_q);
       end
       RegStatus: read_data = 32'({coef_pending_q, fetch_busy_i, busy_i, frame_active_i, locked_i});
       RegFrameBase: begin
-        writable  = 1'b1;
+        write_target.frame_base = 1'b1;
         read_data = frame_base_q;
       end
       RegFrameStride: begin
-        writable  = 1'b1;
+        write_target.frame_stride = 1'b1;
         read_data = frame_stride_q;
       end
       RegFrameLines: begin
-        writable  = 1'b1;
+        write_target.frame_lines = 1'b1;
         read_data = 32'(frame_lines_q);
       end
       RegFrameMode: begin
-        writable  = 1'b1;
+        write_target.frame_mode = 1'b1;
         read_data = frame_mode;
       end
       RegFrameLength: begin
-        writable  = 1'b1;
+        write_target.frame_length = 1'b1;
         read_data = 32'(frame_length_q);
       end
       RegStuckRun: begin
-        writable  = 1'b1;
+        write_target.stuck_run = 1'b1;
         read_data = 32'(stuck_run_q);
       end
       RegWatchdog: begin
-        writable  = 1'b1;
+        write_target.watchdog = 1'b1;
         read_data = 32'(watchdog_q);
       end
       RegOutShift: begin
-        writable  = 1'b1;
+        write_target.out_shift = 1'b1;
         read_data = 32'(out_shift_q);
       end
       RegChEnableLo: begin
-        writable  = 1'b1;
+        write_target.ch_enable_lo = 1'b1;
         read_data = ch_enable_q[31:0];
       end
       RegChEnableHi: begin
-        writable  = 1'b1;
+        write_target.ch_enable_hi = 1'b1;
         read_data = ch_enable_q[63:32];
       end
       RegIrqStatus: begin
-        writable  = 1'b1;
+        write_target.irq_status = 1'b1;
         read_data = 32'(irq_status_q);
       end
       RegIrqEnable: begin
-        writable  = 1'b1;
+        write_target.irq_enable = 1'b1;
         read_data = 32'(irq_enable_q);
       end
       RegLastStatus: read_data = {last_flags_q, last_line_q};
@@ -286,18 +311,19 @@ module nbf_regs
       RegLastExclLo: read_data = last_excl_q[31:0];
       RegLastExclHi: read_data = last_excl_q[63:32];
       RegErrLogPop: begin
+        pop_select = 1'b1;
         if (log_count_q != '0) begin
           read_data = {1'b1, 1'b0, log_head.flags, log_head.line_no};
         end
       end
       RegErrLogStatus: read_data = {log_lost_q, 7'b0, log_overflow_q, 3'b0, log_count_q};
       RegCurrent: read_data = 32'({fetch_state_i, next_line_i});
-      RegCounterClear: writable = 1'b1;
+      RegCounterClear: write_target.counter_clear = 1'b1;
       default: begin
         if (reg_addr >= RegCntBase && reg_addr <= RegCntLast) begin
           read_data = cnt_q[cnt_index];
         end else if (reg_addr[11:8] == RegCoefBase[11:8]) begin
-          writable  = 1'b1;
+          write_target.coef = 1'b1;
           read_data = 32'(coef_shadow_q[coef_index]);
         end else begin
           mapped = 1'b0;
@@ -306,18 +332,24 @@ module nbf_regs
     endcase
   end
 
-  // Read response
-  // The decode and read mux are registered in the cycle before the access
-  // phase, when paddr_i is already stable, so the port budgets of paddr_i and
-  // prdata_o never meet in one path. The registers have no reset, so an access
-  // held across the release of reset returns the reset values of the block.
+  assign writable = |write_target;
+
+  // Registered decode
+  // The decode and read mux are registered in every cycle, and the access phase
+  // works from the copy of the cycle before it, when paddr_i is already stable.
+  // This keeps paddr_i out of the read data and the write enables. The
+  // registers have no reset, so an access held across the release of reset
+  // still has its decode and returns the reset values of the block.
   always_ff @(posedge clk_i) begin
-    read_data_q <= read_data;
-    mapped_q    <= mapped;
-    writable_q  <= writable;
+    read_data_q    <= read_data;
+    mapped_q       <= mapped;
+    writable_q     <= writable;
+    write_target_q <= write_target;
+    pop_select_q   <= pop_select;
+    coef_index_q   <= coef_index;
   end
 
-  assign write_hit = write_access && mapped && writable;
+  // Read response
   assign prdata_o = read_access ? read_data_q : '0;
   assign pready_o = ready;
   assign pslverr_o = access && (!mapped_q || (pwrite_i && !writable_q));
@@ -326,7 +358,8 @@ module nbf_regs
   // COEF_COMMIT acts in its own access cycle. When it meets activate_i in the
   // same cycle, the activate still takes the bank of an earlier commit and the
   // new commit stays pending for the next activate.
-  assign coef_commit = write_hit && reg_addr == RegCtrl && strobe_low && pwdata_i[3];
+  assign ctrl_write = write_access && write_target_q.ctrl && strobe_low;
+  assign coef_commit = ctrl_write && pwdata_i[3];
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +370,7 @@ module nbf_regs
     end else begin
       commit_q <= 1'b0;
       stop_q   <= 1'b0;
-      if (write_hit && reg_addr == RegCtrl && strobe_low) begin
+      if (ctrl_write) begin
         enable_q <= pwdata_i[0];
         commit_q <= pwdata_i[1];
         stop_q   <= pwdata_i[2];
@@ -361,31 +394,46 @@ module nbf_regs
       watchdog_q     <= 24'h01_0000;
       out_shift_q    <= ShiftW'(4);
       ch_enable_q    <= '1;
-    end else if (write_hit) begin
-      unique case (reg_addr)
-        RegFrameBase:   frame_base_q <= strobed(frame_base_q, pwdata_i, pstrb_i);
-        RegFrameStride: frame_stride_q <= strobed(frame_stride_q, pwdata_i, pstrb_i);
-        RegFrameLines:  frame_lines_q <= 16'(strobed(32'(frame_lines_q), pwdata_i, pstrb_i));
-        RegFrameMode: begin
-          if (pstrb_i[0]) begin
-            mode_beams_q <= pwdata_i[1:0];
-            mode_half_q  <= pwdata_i[2];
-          end
-          if (pstrb_i[1]) begin
-            mode_first_q <= pwdata_i[13:8];
-          end
-          if (pstrb_i[2]) begin
-            mode_width_q <= pwdata_i[22:16];
-          end
+    end else if (write_access) begin
+      if (write_target_q.frame_base) begin
+        frame_base_q <= strobed(frame_base_q, pwdata_i, pstrb_i);
+      end
+      if (write_target_q.frame_stride) begin
+        frame_stride_q <= strobed(frame_stride_q, pwdata_i, pstrb_i);
+      end
+      if (write_target_q.frame_lines) begin
+        frame_lines_q <= 16'(strobed(32'(frame_lines_q), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.frame_mode) begin
+        if (pstrb_i[0]) begin
+          mode_beams_q <= pwdata_i[1:0];
+          mode_half_q  <= pwdata_i[2];
         end
-        RegFrameLength: frame_length_q <= LenW'(strobed(32'(frame_length_q), pwdata_i, pstrb_i));
-        RegStuckRun:    stuck_run_q <= 16'(strobed(32'(stuck_run_q), pwdata_i, pstrb_i));
-        RegWatchdog:    watchdog_q <= 24'(strobed(32'(watchdog_q), pwdata_i, pstrb_i));
-        RegOutShift:    out_shift_q <= ShiftW'(strobed(32'(out_shift_q), pwdata_i, pstrb_i));
-        RegChEnableLo:  ch_enable_q[31:0] <= strobed(ch_enable_q[31:0], pwdata_i, pstrb_i);
-        RegChEnableHi:  ch_enable_q[63:32] <= strobed(ch_enable_q[63:32], pwdata_i, pstrb_i);
-        default:        ;
-      endcase
+        if (pstrb_i[1]) begin
+          mode_first_q <= pwdata_i[13:8];
+        end
+        if (pstrb_i[2]) begin
+          mode_width_q <= pwdata_i[22:16];
+        end
+      end
+      if (write_target_q.frame_length) begin
+        frame_length_q <= LenW'(strobed(32'(frame_length_q), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.stuck_run) begin
+        stuck_run_q <= 16'(strobed(32'(stuck_run_q), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.watchdog) begin
+        watchdog_q <= 24'(strobed(32'(watchdog_q), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.out_shift) begin
+        out_shift_q <= ShiftW'(strobed(32'(out_shift_q), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.ch_enable_lo) begin
+        ch_enable_q[31:0] <= strobed(ch_enable_q[31:0], pwdata_i, pstrb_i);
+      end
+      if (write_target_q.ch_enable_hi) begin
+        ch_enable_q[63:32] <= strobed(ch_enable_q[63:32], pwdata_i, pstrb_i);
+      end
     end
   end
 
@@ -400,9 +448,9 @@ module nbf_regs
       if (activate_i && coef_pending_q) begin
         coef_active_q <= coef_shadow_q;
       end
-      if (write_hit && reg_addr[11:8] == RegCoefBase[11:8]) begin
-        coef_shadow_q[coef_index] <=
-            CoefW'(strobed(32'(coef_shadow_q[coef_index]), pwdata_i, pstrb_i));
+      if (write_access && write_target_q.coef) begin
+        coef_shadow_q[coef_index_q] <=
+            CoefW'(strobed(32'(coef_shadow_q[coef_index_q]), pwdata_i, pstrb_i));
       end
     end
   end
@@ -456,7 +504,7 @@ module nbf_regs
   // Counters
   // A clear in the same cycle as an event keeps the event, so the counter
   // restarts at one.
-  assign cnt_clear = write_hit && reg_addr == RegCounterClear && strobe_low && pwdata_i[0];
+  assign cnt_clear = write_access && write_target_q.counter_clear && strobe_low && pwdata_i[0];
 
   always_comb begin
     cnt_inc[CntLines]   = eol_valid_q;
@@ -483,11 +531,10 @@ module nbf_regs
   // Error log
   // A pop and a push in the same cycle are taken pop first, so a full log
   // still accepts the entry. A clear with a push leaves just the new entry.
-  assign log_clear = write_hit && reg_addr == RegCounterClear && strobe_low && pwdata_i[1];
+  assign log_clear = write_access && write_target_q.counter_clear && strobe_low && pwdata_i[1];
   // The pop follows the valid bit of the entry returned, because a push in
   // the setup phase of an empty log must not be taken by this read.
-  assign log_pop = read_access && reg_addr == RegErrLogPop && read_data_q[ApbDataW-1] &&
-      log_count_q != '0;
+  assign log_pop = read_access && pop_select_q && read_data_q[ApbDataW-1] && log_count_q != '0;
   assign log_head = log_mem_q[log_head_q];
   assign log_count_kept = log_count_q - LogCountW'(log_pop);
   assign log_push = eol_damaged && (log_clear || log_count_kept != LogCountW'(ErrLogDepth));
@@ -543,10 +590,10 @@ module nbf_regs
     irq_event[IrqCounterSat]     = |cnt_reach_max;
   end
 
-  assign irq_clear = (write_hit && reg_addr == RegIrqStatus && strobe_low) ?
+  assign irq_clear = (write_access && write_target_q.irq_status && strobe_low) ?
       pwdata_i[NumIrq-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
-  assign irq_enable_d = (write_hit && reg_addr == RegIrqEnable && strobe_low) ?
+  assign irq_enable_d = (write_access && write_target_q.irq_enable && strobe_low) ?
       pwdata_i[NumIrq-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -589,6 +636,9 @@ module nbf_regs
   `NBF_ASSERT(SetupAfterDone, psel_i && penable_i |-> !$past(penable_i && pready_o))
   `NBF_ASSERT(AddressStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `NBF_ASSERT(WriteDataStable, psel_i && penable_i && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
+  `NBF_ASSERT(TargetHeld,
+              psel_i && penable_i |-> {write_target_q, pop_select_q} == {write_target, pop_select})
+  `NBF_ASSERT(CoefIndexHeld, psel_i && penable_i |-> coef_index_q == coef_index)
   `NBF_ASSERT(CommitIsPulse, commit_q |=> !commit_q)
   `NBF_ASSERT(StopIsPulse, stop_q |=> !stop_q)
   `NBF_ASSERT(LogCountBounded, log_count_q <= LogCountW'(ErrLogDepth))

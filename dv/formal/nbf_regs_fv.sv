@@ -114,6 +114,32 @@ module nbf_regs_fv
     end
   end
 
+  // APB protocol of the requester, with wait states while pready is low. Every property
+  // group needs it, because the register file decodes the address in the setup phase.
+  logic setup_q;
+  logic waiting_q;
+  logic [ApbAddrW-1:0] before_addr_q;
+  logic before_write_q;
+  logic [ApbDataW-1:0] before_data_q;
+  logic [3:0] before_strobe_q;
+
+  always_ff @(posedge clk_i) begin
+    setup_q         <= psel_i && !penable_i;
+    waiting_q       <= psel_i && penable_i && !pready;
+    before_addr_q   <= paddr_i;
+    before_write_q  <= pwrite_i;
+    before_data_q   <= pwdata_i;
+    before_strobe_q <= pstrb_i;
+  end
+
+  always_comb begin
+    if (penable_i) begin
+      assume (psel_i && (setup_q || waiting_q));
+      assume (paddr_i == before_addr_q && pwrite_i == before_write_q);
+      assume (pwdata_i == before_data_q && pstrb_i == before_strobe_q);
+    end
+  end
+
   // Writes as the ports give them
   logic write;
   logic [ApbAddrW-1:2] word_addr;
@@ -256,31 +282,6 @@ module nbf_regs_fv
 `endif
 
 `ifdef NBF_FV_COMMIT
-  // APB protocol of the requester, with wait states while pready is low
-  logic setup_q;
-  logic waiting_q;
-  logic [ApbAddrW-1:0] before_addr_q;
-  logic before_write_q;
-  logic [ApbDataW-1:0] before_data_q;
-  logic [3:0] before_strobe_q;
-
-  always_ff @(posedge clk_i) begin
-    setup_q         <= psel_i && !penable_i;
-    waiting_q       <= psel_i && penable_i && !pready;
-    before_addr_q   <= paddr_i;
-    before_write_q  <= pwrite_i;
-    before_data_q   <= pwdata_i;
-    before_strobe_q <= pstrb_i;
-  end
-
-  always_comb begin
-    if (penable_i) begin
-      assume (psel_i && (setup_q || waiting_q));
-      assume (paddr_i == before_addr_q && pwrite_i == before_write_q);
-      assume (pwdata_i == before_data_q && pstrb_i == before_strobe_q);
-    end
-  end
-
   // Frame shadow as written
   frame_t shadow_q;
   logic commit_due_q;
