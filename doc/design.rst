@@ -309,7 +309,9 @@ The cut reads copies of that line's ``w0`` and length (``cut_w0_q``,
 ``cut_length_q``), written when the line is pushed, instead of its queue
 entry (``CutCopyMatches``). In the same way ``swap_ready_q`` holds the swap
 test of every entry, made in phase 0 from the entry's ``w0`` and swap flag,
-and the tick selects the bit at the swap pointer (``SwapReadyAtTick``). A
+and the tick selects the bit at the swap pointer (``SwapReadyAtTick``). The
+entries compare their ``w0`` with a register, ``swap_w0_q`` (see Read ports
+of the queue), so no path runs from ``period_i`` into them. A
 fetch result for a queued line steps the fetch pointer, and the tick's other
 pointer updates follow. Line control carries the pointer through those
 updates both with and without the step and selects one at the end, so the
@@ -317,7 +319,9 @@ tag compare of the result does not lead the pointer compare chain. These
 three changes came from the layout run of line control on ``810b5cd``, where
 the worst setup paths started at ``swap_ptr_q`` after placement (-1.13 ns),
 at ``tf_result_i`` after clock tree synthesis (-0.20 ns) and at ``period_i``
-into ``cut_q`` after global routing (-0.29 ns).
+into ``cut_q`` after global routing (-0.29 ns). ``swap_w0_q`` came from the
+fifth run, whose worst path after global routing (-0.014 ns) still ran from
+``period_i`` through the shared subtractor into ``swap_ready_q``.
 ``nbf_line_trigger`` registers ``WATCHDOG - 1`` and whether ``WATCHDOG`` is 0
 in the same way, so a write to ``WATCHDOG`` takes effect one cycle later.
 The write index part of the trigger permission (index not 0, or past the
@@ -384,8 +388,16 @@ at the window close. The swap test of each entry compares its ``w0`` with the
 one ``w0`` that swaps now (``period_i - (LAG - GAP - 1)``), because a pending
 line swaps at exactly that age and is never older, so the entries share one
 subtractor (``SwapReadyAtTick`` checks the test against the age at every
-tick). A result for the swapping line in the cycle of its swap is taken from
-the fetch result instead of the next state of the queue.
+tick). The subtractor works one cycle ahead and loads ``swap_w0_q``, which
+the entries compare with. At a locked tick it adds one, because the ingest
+steps the write index at the same edge, so the register equals
+``period_i - (LAG - GAP - 1)`` in every locked cycle (``SwapW0Current``).
+At write index 600 with the product values, for example, the tick of period
+599 loads 600 - 487 = 113, and phase 0 of period 600 tests every entry for
+``w0`` = 113. In the cycle after the lock is lost the register is stale,
+but the lock is lost only while line control is idle, so no entry waits for
+its swap. A result for the swapping line in the cycle of its swap is taken
+from the fetch result instead of the next state of the queue.
 
 Formal proofs
 -------------
@@ -639,8 +651,9 @@ write index and the cut in phase 1 match the current period and newest line.
 Without them, the induction step fails at the length bound of the pending
 descriptors, which a fetch start copies from the pick. The copies of the
 newest line's ``w0`` and length that the cut works from match that line's
-entry, and in phase 1 the registered swap test of every entry matches its
-swap flag and age, and the registered trigger permission matches the period
+entry. While locked the registered swap ``w0`` is the period minus
+``LAG - GAP - 1``, and in phase 1 the registered swap test of every entry
+matches its swap flag and age, and the registered trigger permission matches the period
 and the first-period flag. While the queue holds an entry, the phase copy
 that selects the shared read ports equals the phase. A line that is not older than the next one by its length
 plus ``GAP`` is an invalid line that was done before the next trigger could

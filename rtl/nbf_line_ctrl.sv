@@ -153,9 +153,11 @@ module nbf_line_ctrl
   // w0 into a subtractor on the way to the fetch start. A pending line swaps at the tick of
   // age LAG - GAP - 1 and is never older, so the test compares w0 with the one w0 that swaps
   // now, which takes one subtractor instead of one per entry (SwapReadyAtTick checks it
-  // against the age test at every tick).
+  // against the age test at every tick). That w0 is registered in the cycle before, one
+  // higher at a locked tick where the ingest steps the index, so the input budget of period_i
+  // stays out of the compare of every entry (SwapW0Current).
   logic [QUEUE_DEPTH-1:0] swap_ready_q, swap_ready_d;
-  logic [WidxW-1:0] swap_w0_now;
+  logic [WidxW-1:0] swap_w0_q, swap_w0_d;
 
   // Line queue
   entry_t queue_q[QUEUE_DEPTH];
@@ -516,11 +518,11 @@ module nbf_line_ctrl
     fetch_ptr_d = result_step ? fetch_next[1] : fetch_next[0];
   end
 
-  assign swap_w0_now = period_i - SwapLead;
+  assign swap_w0_d = (locked_i && phase_i) ? period_i - SwapLead + 1'b1 : period_i - SwapLead;
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      swap_ready_d[i] = queue_q[i].swap_pending && (queue_q[i].w0 == swap_w0_now);
+      swap_ready_d[i] = queue_q[i].swap_pending && (queue_q[i].w0 == swap_w0_q);
     end
   end
 
@@ -538,6 +540,7 @@ module nbf_line_ctrl
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       period_q          <= '0;
+      swap_w0_q         <= -SwapLead;
       swap_ready_q      <= '0;
       cut_w0_q          <= '0;
       cut_length_q      <= '0;
@@ -553,6 +556,7 @@ module nbf_line_ctrl
       last_trig_ptr_q   <= '0;
     end else begin
       period_q          <= period_i;
+      swap_w0_q         <= swap_w0_d;
       swap_ready_q      <= swap_ready_d;
       if (phase_i && trig_event) begin
         cut_w0_q     <= period_q;
@@ -754,6 +758,7 @@ module nbf_line_ctrl
 `endif
 
   `NBF_ASSERT(PeriodHeldAtTick, !(phase_i && locked_i) || (period_q == period_i))
+  `NBF_ASSERT(SwapW0Current, !locked_i || (swap_w0_q == period_i - SwapLead))
   `NBF_ASSERT(SwapReadyAtTick,
               !(phase_i && (swap_ptr_q != tail_q)) ||
               (swap_ready_q[swap_idx] == (swap_pending && ((period_q - queue_q[swap_idx].w0) >= SwapLead))))

@@ -450,7 +450,11 @@ module nbf_line_queue_check
       end
 
       // The swap test of every entry, registered in phase 0, matches the entry and the period at
-      // the tick, since entries change their w0 and swap flag only at a tick
+      // the tick, since entries change their w0 and swap flag only at a tick. The w0 it compares
+      // with is registered a cycle ahead and follows the period while locked.
+      if (locked_q) begin
+        assert (u_line_ctrl.swap_w0_q == period_q - SwapLead);
+      end
       if (locked_q && phase_q) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
           assert (u_line_ctrl.swap_ready_q[j] == (pending[j] && (age[j] == SpanW'(SwapLead))));
