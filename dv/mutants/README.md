@@ -11,7 +11,9 @@ Rows that left: m07 when the fetch start of line control was rewritten (a
 second draw, seed `kobe`, added m31 and m32), and m08 when the line control
 constants `Gap`, `Lag` and `MaxLen` became the parameters `GAP`, `LAG` and
 `MAX_LEN` and its line in `nbf_line_timing.sv` was renamed (a third draw, seed
-`sendai`, added m33 and m34).
+`sendai`, added m33 and m34), and m10 when the register file's write decode
+moved into registers made in the APB setup phase and its line was gone (a
+fourth draw, seed `nara`, added m35 and m36).
 
 The catching test is the one drawn into the table, or the later one given in
 `retest.txt`. We use the later test when the drawn one cannot reach the line,
