@@ -248,3 +248,82 @@ clamping keeps its own count through a held or repeated abort.
 ``clamp_pending_o`` is high from the abort cycle until the last clamp cycle,
 so the sequencer can mark a slot ``BUSY`` without waiting for the clamp to
 show on the pins.
+
+Formal proofs
+-------------
+
+``make formal`` runs the transmit proofs beside the receive ones. Each is a
+k-induction on the real unit with every input free except as the table says,
+so it holds from any reachable state and for any length of run. The
+properties of the sequencer and the fetch are kept in ``nbf_tx_seq_props``
+and ``nbf_tx_fetch_props``, which the proof harnesses instantiate and the
+coverage build of the transmit testbench binds into the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Property
+     - Assumptions
+     - Verdict
+   * - ``tx_channel``
+     - ``nbf_tx_channel``
+     - Outputs are one-hot or off and never change polarity without off
+       between, nothing drives before ``FireLatency + delay``, and after an
+       abort only the clamp shows, once and for at most ``ABORT_CLAMP``
+       cycles
+     - none
+     - passes (induction, depth 4)
+   * - ``tx_seq``
+     - ``nbf_tx_seq``
+     - Every slot gives exactly one record, in slot order and by the cycle
+       after the slot ends, with the flags of its slot start and the aborts
+       during its event. A slot fires only with a good head entry of its own
+       event and never with an inhibit, a clamp or a missing sync. Every slot
+       with the receive flag gives exactly one trigger, ``FireLatency +
+       T0_OFFSET`` after it, and no other trigger comes. Slots begin within
+       their interval, sync window and grid cycle, in event order, and never
+       past the frame's last or after a stop.
+     - Any effective settings: ``FALLBACK_INTERVAL`` and every descriptor
+       interval above ``FireLatency + T0_OFFSET``, ``SYNC_TIMEOUT`` of at
+       least 1, a span above ``FireLatency`` and within its interval. A
+       valid head is the next slot's descriptor and is not valid in the
+       cycle after a frame start. One CTRL action a cycle, ``sample_i``
+       toggles.
+     - passes (induction, depth 1), 62 s at a load of about 20
+   * - ``tx_fetch``
+     - ``nbf_tx_fetch`` at 2 elements, the checker replaced by a free
+       outcome
+     - Every fetch starts at the next descriptor in event order, at most once
+       and at most two ahead of the next slot, never for a slot that has
+       begun or past the frame, and within 2 cycles once it can. One burst is
+       outstanding with its address held. Every beat of the live burst
+       reaches the checker at its own index and no other beat does. The
+       buffer holds at most two entries, and the head is valid exactly when
+       the next slot's descriptor had its ``rlast`` beat two cycles before or
+       earlier.
+     - Any event and repeat count at base 0 and stride 256, a free AXI slave
+       (``rlast`` on any beat, beats with no burst outstanding), slots in
+       order while a frame runs.
+     - passes (induction, depth 1), 20 s at a load of about 20
+
+The properties alone are not inductive, so each harness adds helper
+invariants that tie the unit's registers to the shadow state the properties
+keep. In the sequencer, the slot timer holds ``I + 1`` less the cycles since
+the last slot, and in a sync window ``I + SYNC_TIMEOUT + 1`` less them. The
+receive trigger timer is one below the cycles the properties count to the
+trigger, and the open record and the flight counter match the newest slot in
+the queue of the properties. Slot 0 may wait for the old frame's trigger, so
+there the invariants bound the wait by the limit the properties allow rather
+than fix it. In the fetch, the entries are the next slot and the one after
+it, the fetch position is as many descriptors ahead of the next slot as the
+buffer holds, and an entry is complete exactly when the properties have seen
+the ``rlast`` beat of its burst. With these invariants both proofs close at
+depth 1.
+
+The fetch properties compare positions only for equality. The last fetch
+counts as ahead of the slots, and a descriptor as complete, only until its
+slot begins. A frame that repeats forever wraps its 16-bit frame number, and
+an order comparison would then take a descriptor of the new lap for one of
+the old.

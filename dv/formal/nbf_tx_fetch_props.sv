@@ -63,7 +63,7 @@ module nbf_tx_fetch_props
 
   assign after_slot = successor(next_slot_q, fetch_last_event);
   assign after_fetch = successor(last_fetch_q, fetch_last_event);
-  assign expected = (fetched_q && (after_fetch > next_slot_q)) ? after_fetch : next_slot_q;
+  assign expected = fetched_q ? after_fetch : next_slot_q;
 
   // Burst state
   logic arvalid_q;
@@ -122,15 +122,20 @@ module nbf_tx_fetch_props
       araddr_q  <= m_axi_araddr_o;
 
       // Slots and fetch starts
+      // The last fetch counts only until its slot begins. Positions are compared for equality
+      // and never for order, because the frame number wraps in a frame that repeats forever.
       if (frame_start_i) begin
         next_slot_q <= '0;
         fetched_q   <= 1'b0;
       end else if (slot_i) begin
         next_slot_q <= successor(slot, last_event);
+        if (slot == last_fetch_q) begin
+          fetched_q <= 1'b0;
+        end
       end
       if (fetch_start && !frame_start_i) begin
         last_fetch_q <= expected;
-        fetched_q    <= 1'b1;
+        fetched_q    <= !(slot_i && (slot == expected));
       end
 
       // The burst lives from its fetch start to a frame start, a flush or its own slot
@@ -166,17 +171,20 @@ module nbf_tx_fetch_props
         waiting_q <= waiting_q + 1'b1;
       end
 
-      // Complete descriptors
+      // Complete descriptors, each until its slot begins
       for (int i = 0; i < 2; i++) begin
         if (done_age_q[i] != '1) begin
           done_age_q[i] <= done_age_q[i] + 1'b1;
         end
+        if (slot_i && (slot == done_pos_q[i])) begin
+          done_valid_q[i] <= 1'b0;
+        end
       end
       if (done_push) begin
-        done_valid_q[1] <= done_valid_q[0];
+        done_valid_q[1] <= done_valid_q[0] && !(slot_i && (slot == done_pos_q[0]));
         done_pos_q[1]   <= done_pos_q[0];
         done_age_q[1]   <= (done_age_q[0] == '1) ? done_age_q[0] : done_age_q[0] + 1'b1;
-        done_valid_q[0] <= 1'b1;
+        done_valid_q[0] <= !(slot_i && (slot == burst_q));
         done_pos_q[0]   <= burst_q;
         done_age_q[0]   <= AgeW'(1);
       end
@@ -218,7 +226,7 @@ module nbf_tx_fetch_props
     if (rst_ni) begin
       // Fetch order, at most once, within two entries and not after the slot began
       assert (!fetch_start || (fetch_pos == expected));
-      assert (!fetch_start || (expected <= after_slot));
+      assert (!fetch_start || (expected == next_slot_q) || (expected == after_slot));
       assert (!fetch_start || in_frame);
       assert (!can_fetch || (waiting_q < 2'd2));
 
@@ -241,7 +249,7 @@ module nbf_tx_fetch_props
   FetchInOrder: assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_start |-> fetch_pos == expected);
   FetchTwoAhead: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_start |-> expected <= after_slot);
+      fetch_start |-> expected == next_slot_q || expected == after_slot);
   FetchInFrame: assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_start |-> in_frame);
   FetchWithinTwo: assert property (@(posedge clk_i) disable iff (!rst_ni)
       can_fetch |-> waiting_q < 2'd2);

@@ -7,16 +7,20 @@
 # buffer holds at most two entries, and the head is valid exactly when the next
 # slot's descriptor had its rlast beat two cycles before or earlier. The checker
 # is cut out with a free outcome, the AXI slave is free (rlast may come on any
-# beat, beats may come with no burst outstanding), frames have up to 3 events
-# and 2 repeats at base 0 and stride 256, and slots come in order while a frame
-# runs, also in the cycle of a stop. NCH is 2.
+# beat, beats may come with no burst outstanding), frames have any event count
+# and repeat count at base 0 and stride 256, and slots come in order while a
+# frame runs, also in the cycle of a stop. NCH is 2.
 #
-# Bounded proof of depth 18. In cover mode a frame restart after a slot, a
-# drained burst and then both entries full with a valid head are reached
-# together at step 9.
+# Unbounded proof by induction (depth 1) with the helper invariants of
+# nbf_tx_fetch_fv, which tie the fetch position, the two entries, the burst and
+# the beat count to the shadow state of the properties. One-off cover runs of
+# the harness (depth 18) reached a frame restart after a slot at step 3, a
+# drained burst at step 4, a fetch in frame 1 of a frame that repeats forever
+# at step 4, and both entries full with a valid head at step 6.
 [options]
-mode bmc
-depth 18
+mode prove
+depth 1
+timeout 600
 
 [engines]
 smtbmc bitwuzla

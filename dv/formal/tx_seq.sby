@@ -11,23 +11,30 @@
 # next slot within the interval, the sync timeout and that grid cycle. Slots
 # come in event order across the repeats and never past the frame's last. After
 # a stop no slot begins, and a stop before the due cycle ends the frame there,
-# which with the slot order is what the fetch proof assumes of its slots. The
-# harness keeps T0_OFFSET at most 2, intervals and FALLBACK_INTERVAL at most 8
-# cycles, SYNC_TIMEOUT 1 to 3, up to 3 events and 2 repeats. It drives sync,
-# inhibit and clamp freely, and the head entry too, except that a valid head is
-# the next slot's descriptor and none survives a frame start, as the fetch proof
-# shows.
+# which with the slot order is what the fetch proof assumes of its slots.
 #
-# Bounded proof of depth 20. In cover mode a fired record with ABORTED and
-# INHIBITED is reached at step 5, an external slot deferred to the sample grid
-# and a frame ended by a stop at its boundary at step 9, and the record of the
+# The harness takes any effective frame settings that the format check and the
+# register file allow: FALLBACK_INTERVAL and every descriptor interval above
+# FireLatency + T0_OFFSET, a SYNC_TIMEOUT of at least 1, and a span above
+# FireLatency and within its interval. It drives sync, inhibit and clamp
+# freely, and the head entry too, except that a valid head is the next slot's
+# descriptor and none survives a frame start, as the fetch proof shows.
+#
+# Unbounded proof by induction (depth 1) with the helper invariants of
+# nbf_tx_seq_fv, which tie the sequencer's state, slot timer, receive trigger,
+# open record and flight counter to the shadow state of the properties. One-off
+# cover runs of the harness (depth 20) reached a fired record with ABORTED and
+# INHIBITED at step 5, an external slot deferred to the sample grid at step 4, a
+# frame ended by a stop at its boundary at step 9, slot 0 firing with a head
+# that was ready only after its deadline at step 11, and the record of the
 # third slot of a frame at step 15.
 [options]
-mode bmc
-depth 20
+mode prove
+depth 1
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D NBF_FORMAL nbf_tx_pkg.sv nbf_tx_seq.sv nbf_tx_seq_props.sv nbf_tx_seq_fv.sv --top nbf_tx_seq_fv
