@@ -464,8 +464,8 @@ Every slot that begins yields exactly one record, in slot order: the frame
 number, the event index, whether the event fired, whether a receive trigger
 was sent, and the flags. The record is complete when the slot ends, which is
 the cycle in which the next slot begins or the frame ends. The register file
-shows a record, an early sync, a frame end and a change of ``STATUS`` at most
-3 cycles after it.
+takes it in the cycle after, and Register timing below gives the cycle in
+which each register shows it.
 
 .. list-table:: Event flags
    :header-rows: 1
@@ -666,9 +666,12 @@ cycle as a counted event leaves that counter at 1.
 
 An error log entry is written for every flagged record. The log holds 16
 entries. A flagged record that finds it full is lost, which sets the overflow
-flag and adds one to the lost count (saturating at 0xFFFF). A pop in the same
-cycle as a new entry is taken first, so a full log still accepts the entry. A
-log clear in the same cycle as a new entry leaves just that entry.
+flag and adds one to the lost count (saturating at 0xFFFF). A read of
+``ERRLOG_POP`` removes the entry it returns, so a read that finds the log
+empty in its setup phase removes nothing, also when an entry arrives during
+its access phase. A pop in the same cycle as a new entry is taken first, so a
+full log still accepts the entry. A log clear in the same cycle as a new entry
+leaves just that entry.
 
 .. list-table:: Interrupt events
    :header-rows: 1
@@ -705,3 +708,87 @@ Interrupt status bits are cleared by writing 1. An event in the same cycle as
 the access phase of the clear of its bit leaves the bit set. ``irq_o`` is high
 when any enabled status bit is set and changes in the same cycle as those
 bits.
+
+Register timing
+---------------
+
+A read returns the value of its setup phase, and ``irq_o`` changes in the
+same cycle as ``IRQ_STATUS`` and ``IRQ_ENABLE``. The table gives, for each
+change, the first cycle in which a read whose setup phase falls in it, or
+``irq_o``, shows the new value. A setup phase in the cycle before still shows
+the old value.
+
+.. list-table:: First cycle of each register change
+   :header-rows: 1
+
+   * - Cause
+     - Registers
+     - First cycle
+   * - record of a slot that ends in cycle ``X``
+     - ``LAST_STATUS``, ``LAST_EVENT``, the counters, ``ERRLOG_HEAD``,
+       ``ERRLOG_POP``, ``ERRLOG_STATUS``, and in ``IRQ_STATUS`` the bits
+       ``SKIPPED``, ``DESC_ERROR``, ``ABORTED``, ``LOG_OVERFLOW`` and
+       ``COUNTER_SAT``
+     - ``X + 2``
+   * - frame end in cycle ``X``
+     - ``STATUS.RUNNING`` and ``STATUS.WAITING`` low
+     - ``X + 1``
+   * - frame end in cycle ``X`` with no committed frame following
+     - ``IRQ_STATUS.FRAME_DONE``
+     - ``X + 2``
+   * - frame start in cycle ``F``
+     - ``STATUS.RUNNING`` and ``STATUS.WAITING`` high, ``CURRENT`` at frame
+       0, event 0
+     - ``F + 1``
+   * - slot start in cycle ``S``
+     - ``STATUS.WAITING`` low, ``CURRENT`` at the next slot
+     - ``S + 1``
+   * - slot start in cycle ``S`` whose event fires with an element below
+       ``NCH`` enabled
+     - ``STATUS.ARRAY_BUSY`` high
+     - ``S + 1``
+   * - last cycle ``L`` in which an element shows a level of its waveform or
+       an abort clamp
+     - ``STATUS.ARRAY_BUSY`` low
+     - ``L + 1``
+   * - ``m_axi_arvalid_o`` rising in cycle ``t``
+     - ``STATUS.FETCH_BUSY`` high
+     - ``t``
+   * - ``rlast`` beat of the outstanding burst in cycle ``R``
+     - ``STATUS.FETCH_BUSY`` low
+     - ``R + 1``
+   * - ``COMMIT`` whose access phase is in cycle ``w`` while a frame runs
+     - ``STATUS.COMMIT_PENDING`` high
+     - ``w + 2``
+   * - the committed frame starting at the boundary ``B``, or a ``STOP`` or
+       ``ABORT`` whose access phase is in cycle ``w``
+     - ``STATUS.COMMIT_PENDING`` low
+     - ``B + 1``, ``w + 2``
+   * - edge of ``inhibit_i`` in cycle ``t``
+     - ``STATUS.INHIBIT``
+     - ``t + 2``
+   * - rising edge of ``inhibit_i`` in cycle ``t``
+     - ``IRQ_STATUS.INHIBIT``
+     - ``t + 3``
+   * - early edge of ``sync_i`` in cycle ``t``
+     - ``CNT_SYNC_EARLY`` and ``IRQ_STATUS.SYNC_EARLY``
+     - ``t + 5``
+   * - write or read whose access phase is in cycle ``w``
+     - what the access writes, clears or pops
+     - ``w + 1``
+
+``ARRAY_BUSY`` counts the off steps inside a waveform and the cycles of an
+element's delay, but not an element that an abort has stopped: from the cycle
+``A`` in which an abort is applied, only the elements that clamp keep it high.
+An abort on an event whose elements have not yet started therefore drops
+``ARRAY_BUSY`` in ``A``. ``FETCH_BUSY`` also covers a burst that is drained.
+
+The register file takes each event in the cycle before it shows it: a record
+and a frame end in ``X + 1``, an early sync in ``t + 4`` and an inhibit edge
+for its interrupt in ``t + 2``. An access whose access phase falls in that
+cycle is in the same cycle as the event for the rules above, an access phase
+before it comes first and one after it comes last. For example, the record of
+a slot that ends in cycle 1000 is counted in cycle 1001. A counter clear with
+its access phase in cycle 1001 leaves the counter at 1, one in cycle 1002
+leaves it at 0, and ``LAST_EVENT`` shows the record to a read whose setup
+phase is in cycle 1002.

@@ -38,6 +38,8 @@ class nbf_tx_model;
   longint irq_inhibit_at[$];
   bit allowed[longint];
   int action_next;
+  bit [31:0] current;
+  bit current_known;
 
   // Inputs remembered across cycles
   bit sync_prev;
@@ -105,6 +107,8 @@ class nbf_tx_model;
     irq_inhibit_at.delete();
     allowed.delete();
     action_next = 0;
+    current = 0;
+    current_known = 1;
     sync_prev = 0;
     inhibit_prev = 0;
     foreach (inhibit_ring[i]) inhibit_ring[i] = 0;
@@ -182,8 +186,8 @@ class nbf_tx_model;
     defer = 0;
     frame_start = c;
     seq = 0;
-    regs.current = 0;
-    regs.current_known = 1;
+    current = 0;
+    current_known = 1;
     drop_entries(0);
     fetch_next = 0;
     frame_starts.push_back(c);
@@ -198,18 +202,17 @@ class nbf_tx_model;
     stopping = 0;
     final_slot = 0;
     defer = 0;
-    regs.current_known = 0;
+    current_known = 0;
     drop_entries(1);
     frame_ends.push_back(c);
     note("frame ends");
     if (commit_pending) start_frame(c);
-    else regs.raise(IrqFrameDone);
+    else regs.frame_done();
   endfunction
 
   function void early_sync(longint c);
     early_syncs.push_back(c);
-    regs.count(CntSyncEarly);
-    regs.raise(IrqSyncEarly);
+    regs.sync_early();
     note("early sync");
   endfunction
 
@@ -266,7 +269,7 @@ class nbf_tx_model;
     seq++;
     waiting = 0;
     if (!has_event(seq)) final_slot = 1;
-    regs.current = {frame_of(seq), event_of(seq)};
+    current = {frame_of(seq), event_of(seq)};
   endfunction
 
   function void start_or_commit(longint c, bit missing);
@@ -475,10 +478,20 @@ class nbf_tx_model;
       return;
     end
 
+    // STATUS and CURRENT of this cycle, from the sequencer state it begins with
+    regs.status = 0;
+    regs.status[TxStatusRunning] = running;
+    regs.status[TxStatusInhibit] = inhibit_at(c - 2);
+    regs.status[TxStatusCommitPending] = commit_pending;
+    regs.status[TxStatusWaiting] = waiting;
+    regs.current = current;
+    regs.current_known = current_known;
+
     act = action_next;
     action_next = 0;
     if (act == 3) ctrl_abort(c);
     apply_aborts(c);
+    regs.status[TxStatusArrayBusy] = array.busy(c);
     if (running) slot_logic(c, s.sample);
     if (act == 2) ctrl_stop(c);
     if (act == 1) ctrl_commit(c);
@@ -496,6 +509,7 @@ class nbf_tx_model;
 
     // Inputs
     fetch_check(c, s);
+    regs.status[TxStatusFetchBusy] = ar_pending || burst_out;
     axi_inputs(c, s);
     if (s.sync && !sync_prev) allowed[c+TxSyncLatency] = 1;
     sync_prev = s.sync;
@@ -519,9 +533,6 @@ class nbf_tx_model;
         regs.read(s.paddr);
       end
     end
-
-    regs.status = {waiting, commit_pending, inhibit_at(c - 2), array.busy(c),
-                   ar_pending || burst_out, running};
     regs.end_cycle(c);
   endfunction
 

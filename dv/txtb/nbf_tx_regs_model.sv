@@ -39,7 +39,7 @@ class nbf_tx_regs_model;
   bit overflow;
   bit [15:0] lost;
 
-  // Inputs from the sequencer, refreshed every cycle
+  // STATUS and CURRENT of the cycle being stepped
   bit [5:0] status;
   bit [31:0] current;
   bit current_known;
@@ -52,6 +52,18 @@ class nbf_tx_regs_model;
   bit counter_clear_now;
   bit log_clear_now;
   bit [7:0] irq_clear_now;
+  bit irq_enable_written;
+  bit [31:0] irq_enable_now;
+
+  // Records, early syncs and frame ends reach the register file from a flop of the
+  // sequencer, so the ones taken in a cycle act in the next
+  nbf_tx_rec_t rec_next[$];
+  nbf_tx_rec_t rec_arriving[$];
+  bit sync_early_next;
+  bit sync_early_arriving;
+  bit frame_done_next;
+  bit frame_done_arriving;
+  bit log_held_before;
 
   view_at_t history[$];
   int counted[11];
@@ -90,6 +102,13 @@ class nbf_tx_regs_model;
     status = 0;
     current = 0;
     current_known = 1'b1;
+    rec_next.delete();
+    rec_arriving.delete();
+    sync_early_next = 0;
+    sync_early_arriving = 0;
+    frame_done_next = 0;
+    frame_done_arriving = 0;
+    log_held_before = 0;
     begin_cycle();
   endfunction
 
@@ -126,6 +145,7 @@ class nbf_tx_regs_model;
     counter_clear_now = 0;
     log_clear_now = 0;
     irq_clear_now = 0;
+    irq_enable_written = 0;
   endfunction
 
   // Events from the sequencer
@@ -138,6 +158,18 @@ class nbf_tx_regs_model;
   endfunction
 
   function void record(nbf_tx_rec_t r);
+    rec_next.push_back(r);
+  endfunction
+
+  function void sync_early();
+    sync_early_next = 1'b1;
+  endfunction
+
+  function void frame_done();
+    frame_done_next = 1'b1;
+  endfunction
+
+  function void take_record(nbf_tx_rec_t r);
     bit skipped = !r.fired;
     records++;
     last_status = {1'b1, 21'd0, r.rx, r.fired, r.flags};
@@ -281,7 +313,10 @@ class nbf_tx_regs_model;
       TxRegSyncTimeout: sync_timeout = (sync_timeout & ~m) | (data & m & 32'hFF_FFFF);
       TxRegRxTrigDefault: rx_trig_default = (rx_trig_default & ~m) | (data & m & 32'h1);
       TxRegIrqStatus: irq_clear_now = data[7:0] & m[7:0];
-      TxRegIrqEnable: irq_enable = (irq_enable & ~m) | (data & m & 32'hFF);
+      TxRegIrqEnable: begin
+        irq_enable_written = 1'b1;
+        irq_enable_now = (irq_enable & ~m) | (data & m & 32'hFF);
+      end
       TxRegCounterClear:
       if (strb[0]) begin
         counter_clear_now = data[0];
@@ -291,13 +326,37 @@ class nbf_tx_regs_model;
     endcase
   endfunction
 
+  // A read pops only an entry it returns, and it returns the log of its setup phase
   function void read(bit [11:0] addr);
-    if ({addr[11:2], 2'b00} == TxRegErrLogPop) pop_now = 1'b1;
+    if ({addr[11:2], 2'b00} == TxRegErrLogPop && log_held_before) pop_now = 1'b1;
   endfunction
 
-  // Everything of the cycle lands at the edge that ends it
+  // The view of cycle c goes into the history, then everything the register file
+  // takes in cycle c lands at the edge that ends it
   function void end_cycle(longint c);
-    nbf_tx_view_t v;
+    nbf_tx_view_t v = view();
+    if (history.size() == 0 || !same(v, history[$].view)) begin
+      view_at_t h;
+      h.from = c;
+      h.view = v;
+      history.push_back(h);
+      while (history.size() > 64) void'(history.pop_front());
+    end
+    log_held_before = log.size() > 0;
+
+    foreach (rec_arriving[j]) take_record(rec_arriving[j]);
+    if (sync_early_arriving) begin
+      count(CntSyncEarly);
+      raise(IrqSyncEarly);
+    end
+    if (frame_done_arriving) raise(IrqFrameDone);
+    rec_arriving = rec_next;
+    rec_next.delete();
+    sync_early_arriving = sync_early_next;
+    sync_early_next = 0;
+    frame_done_arriving = frame_done_next;
+    frame_done_next = 0;
+
     for (int i = 0; i < 11; i++) begin
       if (count_now[i]) counted[i]++;
       if (counter_clear_now) counters[i] = count_now[i] ? 32'd1 : 32'd0;
@@ -322,14 +381,7 @@ class nbf_tx_regs_model;
       end
     end
     irq_status = (irq_status & ~{24'd0, irq_clear_now}) | {24'd0, irq_now};
-    v = view();
-    if (history.size() == 0 || !same(v, history[$].view)) begin
-      view_at_t h;
-      h.from = c + 1;
-      h.view = v;
-      history.push_back(h);
-      while (history.size() > 64) void'(history.pop_front());
-    end
+    if (irq_enable_written) irq_enable = irq_enable_now;
     begin_cycle();
   endfunction
 
@@ -344,13 +396,14 @@ class nbf_tx_regs_model;
     return 1;
   endfunction
 
-  // Views that held at some cycle from first to last
-  function void views_between(longint first, longint last, ref nbf_tx_view_t out[$]);
-    out.delete();
+  // The view that held in cycle c, if the history still has it
+  function bit view_at(longint c, output nbf_tx_view_t v);
     for (int j = history.size() - 1; j >= 0; j--) begin
-      longint held_to = j == history.size() - 1 ? 64'h7FFF_FFFF_FFFF_FFFF : history[j+1].from - 1;
-      if (history[j].from <= last && held_to >= first) out.push_front(history[j].view);
-      if (history[j].from < first) break;
+      if (history[j].from <= c) begin
+        v = history[j].view;
+        return 1'b1;
+      end
     end
+    return 1'b0;
   endfunction
 endclass

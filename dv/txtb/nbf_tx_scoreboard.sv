@@ -3,9 +3,6 @@ class nbf_tx_scoreboard;
   int nch;
   nbf_tx_model model;
 
-  // Register values may trail the model's by this many cycles
-  int reg_lag = 3;
-
   longint cycles;
   longint reset_cycles;
   longint level_checks;
@@ -20,11 +17,6 @@ class nbf_tx_scoreboard;
   int read_mismatches;
   int access_errors;
   int mismatch_slot[longint];
-
-  // While set, reads of registers that follow the sequencer and irq_o are not
-  // compared, for tests that put an access in the same cycle as an event and check
-  // the outcome themselves
-  bit hold;
 
   // A planted wrong expectation: element 0 is expected off in the first cycle from
   // plant_from in which the model drives it, so that a campaign can show it compares
@@ -90,21 +82,19 @@ class nbf_tx_scoreboard;
   endfunction
 
   function void check_irq(longint c, logic irq);
-    nbf_tx_view_t views[$];
-    if (hold) return;
-    model.regs.views_between(c - reg_lag, c + 1, views);
-    foreach (views[j]) if (irq === views[j].irq) return;
+    nbf_tx_view_t v;
+    bit known = model.regs.view_at(c, v);
+    if (known && irq === v.irq) return;
     irq_mismatches++;
-    nbf_tx_log::error($sformatf("cycle %0d: irq_o %b, expected %b", c, irq,
-                                views.size() > 0 ? views[$].irq : 1'bx));
+    nbf_tx_log::error($sformatf("cycle %0d: irq_o %b, expected %s", c, irq,
+                                known ? $sformatf("%b", v.irq) : "a value no longer kept"));
   endfunction
 
   function void check_access(longint c, const ref nbf_tx_sample_t s);
     int kind = nbf_tx_regs_model::kind(s.paddr);
     bit want_err = s.pwrite ? kind < 2 : kind == 0;
     bit [31:0] value;
-    nbf_tx_view_t views[$];
-    string seen_list;
+    nbf_tx_view_t v;
     if (s.pslverr !== want_err) begin
       access_errors++;
       nbf_tx_log::error($sformatf("cycle %0d: %s 0x%03h pslverr %b, expected %b", c,
@@ -120,23 +110,24 @@ class nbf_tx_scoreboard;
       end
       return;
     end
-    if (hold) begin
+
+    // The value of the setup phase
+    if (!model.regs.view_at(c - 1, v)) begin
+      read_mismatches++;
+      nbf_tx_log::error($sformatf("cycle %0d: read 0x%03h with no model view of its setup phase",
+                                  c, s.paddr));
+      return;
+    end
+    if (!nbf_tx_regs_model::view_known(v, s.paddr)) begin
       reads_open++;
       return;
     end
-    model.regs.views_between(c - 1 - reg_lag, c, views);
-    seen_list = "";
-    foreach (views[j]) begin
-      if (!nbf_tx_regs_model::view_known(views[j], s.paddr)) begin
-        reads_open++;
-        return;
-      end
-      if (s.prdata === nbf_tx_regs_model::from_view(views[j], s.paddr)) return;
-      seen_list = {seen_list, $sformatf(" 0x%08h", nbf_tx_regs_model::from_view(views[j], s.paddr))};
+    value = nbf_tx_regs_model::from_view(v, s.paddr);
+    if (s.prdata !== value) begin
+      read_mismatches++;
+      nbf_tx_log::error($sformatf("cycle %0d: read 0x%03h gives 0x%08h, expected 0x%08h", c,
+                                  s.paddr, s.prdata, value));
     end
-    read_mismatches++;
-    nbf_tx_log::error($sformatf("cycle %0d: read 0x%03h gives 0x%08h, expected one of%s", c,
-                                s.paddr, s.prdata, seen_list));
   endfunction
 
   function void summary();

@@ -147,8 +147,8 @@ class nbf_tx_tests_apb extends nbf_tx_tests_faults;
     check_reg(TxRegErrLogStatus, status);
     check_reg(TxRegCounterClear, v);
 
-    // Clears placed at the end of slot 0 and 4 cycles after the end of slot 1, so the first
-    // meets its record in the same cycle and the second comes after the lag of 3 cycles
+    // The record of a slot ending in x is counted in x + 1. A clear in that cycle after slot 0
+    // keeps the count, and one a cycle later after slot 1 clears it.
     f = new_frame(3, 1);
     fill_good(f, 60);
     foreach (f.descs[k]) f.descs[k].interval += 40;
@@ -156,12 +156,12 @@ class nbf_tx_tests_apb extends nbf_tx_tests_faults;
     env.run_frame(f);
     for (int k = 0; k < 2; k++) begin
       env.wait_slots(first + k + 1);
-      x = env.model.due + 4 * k;
+      x = env.model.due + 1 + k;
       write_checked(TxRegCounterClear, 32'h1, 4'hF, x);
       env.wait_until(x + 10);
       check_reg(TxRegCntBase + 4 * CntFired, v);
       env.expect_that(v == (k == 0 ? 1 : 0),
-                      $sformatf("CNT_FIRED after a clear %0d cycles after the slot end", 4 * k));
+                      $sformatf("CNT_FIRED after a clear %0d cycles after the slot end", 1 + k));
     end
     env.wait_quiet();
     check_counters(counts);

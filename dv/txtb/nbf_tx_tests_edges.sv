@@ -1,7 +1,9 @@
-// Counter saturation, CTRL while an external slot waits, registers at frame ends, random syncs
+// Counter saturation, CTRL while an external slot waits, registers at frame ends, the cycle
+// of every register change, random syncs
 class nbf_tx_tests_edges extends nbf_tx_tests_apb;
   bit driving;
   int frame_end_checks;
+  int probes[string];
 
   function new(nbf_tx_env env);
     super.new(env);
@@ -13,6 +15,7 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
       "counter_saturation": counter_saturation();
       "ext_waiting_ctrl": ext_waiting_ctrl();
       "frame_end_regs": frame_end_regs();
+      "regs_timing": regs_timing();
       "external_random": external_random();
       default: super.run_more(name, found);
     endcase
@@ -31,9 +34,8 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
                                   env.model.regs.counted[i], timeout, n));
   endtask
 
-  // STATUS, IRQ_STATUS and the record registers read just past the register latency
-  // of a frame end or a switch to a committed frame in cycle e, so that only the value
-  // after it is accepted
+  // STATUS, IRQ_STATUS and the record registers read from 4 cycles after a frame end or
+  // a switch to a committed frame in cycle e, when they all show it
   task end_reads(longint e);
     bit [31:0] v;
     env.apb.read(TxRegStatus, v, e + 5);
@@ -163,7 +165,6 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
     bit [31:0] v;
     bit [31:0] irq;
     longint x;
-    int lag = env.sb.reg_lag;
     bit kept;
     bit won;
     do begin
@@ -171,7 +172,6 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
     end while (!(env.model.slots[$].event_no inside {1, 2, 3, 7}));
     env.wait_until(env.model.slot_start + 20);
     x = env.model.due;
-    env.sb.hold = 1'b1;
     env.force_counter(CntSkipped, top);
     env.apb.write(TxRegIrqStatus, 32'h80);
     env.apb.write(TxRegCounterClear, 32'h1, 4'hF, x + d);
@@ -180,19 +180,18 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
     env.apb.read(TxRegIrqStatus, irq);
     kept = v == 1 && !irq[IrqCounterSat];
     won = v == 0 && irq[IrqCounterSat] == (top == 32'hFFFF_FFFE);
-    same_cycle_verdict($sformatf("counter clear at 0x%08h", top), d, lag, kept, won);
+    same_cycle_verdict($sformatf("counter clear at 0x%08h", top), d, kept, won);
 
-    // Both sides agree again after a clear away from any record
+    // A clear away from any record before the next trial
     env.wait_until(x + 60);
     env.apb.write(TxRegCounterClear, 32'h1);
     env.apb.write(TxRegIrqStatus, 32'hFF);
     env.wait_cycles(8);
-    env.sb.hold = 1'b0;
   endtask
 
   task counter_saturation();
     nbf_tx_frame f = counting_frame();
-    int offsets[4] = '{-1, 0, 1, 4};
+    int offsets[5] = '{-1, 0, 1, 2, 4};
     env.apb.write(TxRegIrqEnable, 32'h80);
     env.run_frame(f);
     driving = 1'b1;
@@ -405,6 +404,204 @@ class nbf_tx_tests_edges extends nbf_tx_tests_apb;
     env.expect_that(frame_end_checks == 8, "every frame end checked");
     env.expect_that(env.model.frame_ends.size() == 7 && env.model.frame_starts.size() == 8,
                     "seven frame ends and a switch to a committed frame");
+  endtask
+
+  // Register timing
+
+  // A read whose setup phase is in the cycle before a change (o = 0) or in the first cycle
+  // of it (o = 1). The scoreboard compares the value, and the model must show the change in
+  // exactly that cycle, so that a probe never lands beside the change it is meant for.
+  task probe(string what, bit [11:0] addr, longint change, int o);
+    bit [31:0] v;
+    nbf_tx_view_t old_view;
+    nbf_tx_view_t new_view;
+    env.apb.read(addr, v, change + o);
+    env.wait_until(change + 1);
+    if (!env.model.regs.view_at(change - 1, old_view) ||
+        !env.model.regs.view_at(change, new_view) ||
+        nbf_tx_regs_model::from_view(old_view, addr) ==
+        nbf_tx_regs_model::from_view(new_view, addr))
+      nbf_tx_log::error($sformatf("%s: the model shows no change of 0x%03h in cycle %0d", what,
+                                  addr, change));
+    probes[$sformatf("%s %0d", what, o)]++;
+  endtask
+
+  // The boundary probes of a slot that ends in x. The record of the slot shows from x + 2,
+  // the start of the next slot from x + 1. ERRLOG_STATUS and IRQ_STATUS change only with a
+  // skipped record, and STATUS only with a next slot that fires.
+  task boundary_probe(ref string pending[$], input longint x, input bit skipped,
+                      input bit next_fires, input bit [11:0] counter);
+    foreach (pending[j]) begin
+      string kind = pending[j].substr(0, pending[j].len() - 3);
+      int o = pending[j].substr(pending[j].len() - 1, pending[j].len() - 1).atoi();
+      bit ok = 1'b1;
+      case (kind)
+        "ERRLOG_STATUS", "IRQ_STATUS record": ok = skipped;
+        "STATUS slot start": ok = next_fires;
+        default: ;
+      endcase
+      if (!ok) continue;
+      pending.delete(j);
+      case (kind)
+        "LAST_EVENT": probe(kind, TxRegLastEvent, x + 2, o);
+        "LAST_STATUS": probe(kind, TxRegLastStatus, x + 2, o);
+        "counter": probe(kind, counter, x + 2, o);
+        "ERRLOG_STATUS": probe(kind, TxRegErrLogStatus, x + 2, o);
+        "IRQ_STATUS record": probe(kind, TxRegIrqStatus, x + 2, o);
+        "STATUS slot start": probe(kind, TxRegStatus, x + 1, o);
+        default: probe(kind, TxRegCurrent, x + 1, o);
+      endcase
+      return;
+    end
+  endtask
+
+  // Every register that follows the sequencer read in the cycle before and the first cycle
+  // of each kind of change, with irq_o compared in every cycle under IRQ_ENABLE 0xFF
+  task regs_timing();
+    string pending[$];
+    string kinds[7] = '{
+        "LAST_EVENT",
+        "LAST_STATUS",
+        "counter",
+        "ERRLOG_STATUS",
+        "IRQ_STATUS record",
+        "STATUS slot start",
+        "CURRENT"
+    };
+    nbf_tx_frame f = new_frame(8, 5);
+    int first = env.model.slots.size();
+    longint s;
+    longint x;
+
+    env.apb.write(TxRegIrqEnable, 32'hFF);
+    foreach (kinds[j]) begin
+      for (int o = 0; o < 2; o++) pending.push_back($sformatf("%s %0d", kinds[j], o));
+    end
+
+    // Slots of 600 cycles, fired and CRC-skipped in turn
+    for (int k = 0; k < 8; k++) begin
+      nbf_tx_desc d = good_desc(f, k, 0, 8, 150);
+      d.enable[0] = 1'b1;
+      d.delay[0] = 13'd50;
+      d.interval = 600;
+      if (k % 2 == 1) d.crc_xor = 32'h10;
+      f.descs.push_back(d);
+    end
+    env.run_frame(f);
+    for (int k = 0; k < 40; k++) begin
+      nbf_tx_desc d = f.descs[k%8];
+      env.wait_slots(first + k + 1);
+      s = env.model.slot_start;
+      x = env.model.due;
+
+      // The burst two events on ends with an rlast beat held to s + 450
+      if (k >= 1 && k + 2 < 40) env.mem.hold[f.addr((k+2)%8)+8*21] = s + 450;
+
+      // The last element of a fired event drives in s + FireLatency + D + W - 1
+      if (k % 2 == 0)
+        probe("STATUS event end", TxRegStatus, s + TxFireLatency + d.largest_delay(env.nch) +
+              d.length(), (k / 2) % 2);
+
+      env.apb.write(TxRegIrqStatus, 32'hFF, 4'hF, s + 300);
+      if (k % 8 == 7) env.apb.write(TxRegCounterClear, 32'h2);
+      if (k >= 1 && k + 2 < 40) probe("STATUS burst end", TxRegStatus, s + 451, k % 2);
+
+      if (k >= 1 && k + 1 < 40)
+        boundary_probe(pending, x, k % 2 == 1, k % 2 == 1,
+                       12'(TxRegCntBase + 4 * (k % 2 == 1 ? CntSkipped : CntFired)));
+    end
+    env.wait_quiet();
+    env.mem.hold.delete();
+    env.expect_that(pending.size() == 0,
+                    $sformatf("%0d boundary probes not placed", pending.size()));
+
+    // A commit while a frame runs is pending from w + 2 and until the boundary, where the
+    // committed frame starts. The read right after the commit can only see w + 2.
+    for (int pass = 0; pass < 2; pass++) begin
+      nbf_tx_frame g = new_frame(1, 0);
+      nbf_tx_frame h = new_frame(1, 0);
+      longint w;
+      fill_good(g, 60);
+      fill_good(h, 60);
+      g.descs[0].interval = 600;
+      h.descs[0].interval = 600;
+      env.place(h);
+      env.run_frame(g);
+      env.wait_slots(env.model.slots.size() + 1);
+      s = env.model.slot_start;
+      x = env.model.due;
+      env.write_settings(h);
+      w = s + 200;
+      env.commit(h, w);
+      probe("STATUS commit", TxRegStatus, w + 2, 1);
+      probe("STATUS boundary", TxRegStatus, x + 1, pass);
+      env.wait_slots(env.model.slots.size() + 1);
+      env.stop();
+      env.wait_quiet();
+    end
+
+    // Frame ends: RUNNING from x + 1, FRAME_DONE from x + 2. A frame started by a commit
+    // in w runs from w + 2.
+    for (int pass = 0; pass < 4; pass++) begin
+      nbf_tx_frame g = new_frame(1, 1);
+      longint w;
+      fill_good(g, 60);
+      g.descs[0].interval = 600;
+      env.place(g);
+      env.write_settings(g);
+      env.apb.write(TxRegIrqStatus, 32'hFF);
+      w = env.now() + 10;
+      env.commit(g, w);
+      probe("STATUS frame start", TxRegStatus, w + 2, 1);
+      env.wait_slots(env.model.slots.size() + 1);
+      x = env.model.due;
+      if (pass < 2) probe("STATUS frame end", TxRegStatus, x + 1, pass);
+      else probe("IRQ_STATUS frame end", TxRegIrqStatus, x + 2, pass - 2);
+      env.wait_quiet();
+    end
+
+    // Synchronized inhibit from t + 2, its interrupt from t + 3
+    for (int pass = 0; pass < 4; pass++) begin
+      longint t = env.now() + 20;
+      env.apb.write(TxRegIrqStatus, 32'hFF);
+      env.pins.inhibit_pulse(t, 30);
+      if (pass < 2) begin
+        probe("STATUS inhibit rise", TxRegStatus, t + 2, pass);
+        probe("STATUS inhibit fall", TxRegStatus, t + 32, 1 - pass);
+      end else begin
+        probe("IRQ_STATUS inhibit", TxRegIrqStatus, t + 3, pass - 2);
+      end
+      env.wait_cycles(40);
+    end
+
+    // Early syncs: an edge in t is counted and raises SYNC_EARLY from t + 5
+    begin
+      nbf_tx_frame g = new_frame(1, 5);
+      fill_good(g, 60);
+      g.descs[0].interval = 600;
+      g.external = 1'b1;
+      g.sync_timeout = 100;
+      env.run_frame(g);
+      first_sync();
+      for (int k = 0; k < 4; k++) begin
+        longint t;
+        env.wait_slots(env.model.slots.size() + 1);
+        s = env.model.slot_start;
+        t = s + 200;
+        env.apb.write(TxRegIrqStatus, 32'hFF, 4'hF, s + 100);
+        sync_at(t, 2);
+        sync_at(env.model.due - 3, 2);
+        if (k < 2) probe("CNT_SYNC_EARLY", TxRegCntBase + 4 * CntSyncEarly, t + 5, k);
+        else probe("IRQ_STATUS early sync", TxRegIrqStatus, t + 5, k - 2);
+      end
+      env.wait_slots(env.model.slots.size() + 1);
+      env.wait_quiet();
+    end
+
+    finish_frame();
+    foreach (probes[what]) $display("PROBE %s: %0d", what, probes[what]);
+    env.expect_that(probes.size() == 36,
+                    $sformatf("%0d kinds of probe, expected 36", probes.size()));
   endtask
 
   // Random external timing

@@ -184,7 +184,8 @@ class nbf_tx_tests_regs extends nbf_tx_tests_abort;
   endtask
 
   // Counter clear, interrupt clear, log clear and log pop placed from two cycles before
-  // to five cycles after the slot end whose record they meet
+  // to five cycles after the slot end whose record they meet. The scoreboard compares
+  // every read and irq_o throughout, and each trial also checks its outcome by the rule.
   task regs_same_cycle();
     nbf_tx_frame f = new_frame(2, 0);
     int kinds = 4;
@@ -202,11 +203,9 @@ class nbf_tx_tests_regs extends nbf_tx_tests_abort;
         longint x;
         longint w;
         bit [31:0] status_before;
-        int lag = env.sb.reg_lag;
         env.wait_slots(env.model.slots.size() + 1);
         x = env.model.due;
         w = x + d;
-        env.sb.hold = 1'b1;
         if (kind == 3) env.apb.read(TxRegErrLogStatus, status_before);
         case (kind)
           0: env.apb.write(TxRegCounterClear, 32'h1, 4'hF, w);
@@ -218,51 +217,44 @@ class nbf_tx_tests_regs extends nbf_tx_tests_abort;
         case (kind)
           0: begin
             env.apb.read(TxRegCntBase + 4 * CntSkipped, v);
-            same_cycle_verdict("counter clear", d, lag, v == 1, v == 0);
+            same_cycle_verdict("counter clear", d, v == 1, v == 0);
           end
           1: begin
             env.apb.read(TxRegIrqStatus, v);
-            same_cycle_verdict("interrupt clear", d, lag, v[1], !v[1]);
+            same_cycle_verdict("interrupt clear", d, v[1], !v[1]);
           end
           2: begin
             env.apb.read(TxRegErrLogStatus, v);
-            same_cycle_verdict("log clear", d, lag, v[4:0] == 1, v[4:0] == 0);
+            same_cycle_verdict("log clear", d, v[4:0] == 1, v[4:0] == 0);
           end
           default: begin
             env.apb.read(TxRegErrLogStatus, v);
-            same_cycle_verdict("pop of a full log", d, lag,
+            same_cycle_verdict("pop of a full log", d,
                                v[4:0] == 16 && v[31:16] == status_before[31:16],
                                v[4:0] == 15 && v[31:16] == status_before[31:16] + 1);
           end
         endcase
 
-        // Both sides agree again after a clear away from any record
+        // A clear away from any record before the next trial
         env.wait_until(x + 60);
-        if (kind == 3) begin
-          env.sb.hold = 1'b0;
-          continue;
-        end
+        if (kind == 3) continue;
         env.apb.write(TxRegCounterClear, 32'h3);
         env.apb.write(TxRegIrqStatus, 32'hFF);
         env.wait_cycles(8);
-        env.sb.hold = 1'b0;
         if (kind == 2 && d == 5) env.wait_slots(env.model.slots.size() + 17);
       end
     end
-    env.sb.hold = 1'b1;
     env.apb.write(TxRegCounterClear, 32'h3);
     env.apb.write(TxRegIrqStatus, 32'hFF);
     env.wait_cycles(8);
-    env.sb.hold = 1'b0;
     env.stop();
     finish_frame();
   endtask
 
-  // Up to the record's own cycle the record must count, from lag + 1 cycles after
-  // it the access must win, and in between either outcome is allowed
-  function void same_cycle_verdict(string what, int d, int lag, bit record_kept,
-                                   bit access_won);
-    bit ok = d <= 0 ? record_kept : (d > lag ? access_won : record_kept || access_won);
+  // The register file takes the record of a slot that ends in x in cycle x + 1, so an
+  // access phase up to x + 1 leaves the record's effect and a later one wins
+  function void same_cycle_verdict(string what, int d, bit record_kept, bit access_won);
+    bit ok = d <= 1 ? record_kept : access_won;
     $display("SAME_CYCLE %s at %0d: %s", what, d, record_kept ? "record kept" :
              access_won ? "access won" : "neither");
     env.expect_that(ok, $sformatf("%s %0d cycles after the slot end", what, d));

@@ -6,6 +6,14 @@ package nbf_txtb_pkg;
 
   localparam int NCH = `NBF_TXTB_NCH;
 
+  // STATUS bits
+  localparam int TxStatusRunning = 0;
+  localparam int TxStatusFetchBusy = 1;
+  localparam int TxStatusArrayBusy = 2;
+  localparam int TxStatusInhibit = 3;
+  localparam int TxStatusCommitPending = 4;
+  localparam int TxStatusWaiting = 5;
+
   `include "nbf_tx_log.sv"
   `include "nbf_tx_rng.sv"
   `include "nbf_tx_crc.sv"

@@ -42,21 +42,28 @@ testbench drove it in.
 
 ## Register timing
 
-The specification lets the register file show a record up to 3 cycles after
-the slot ends, and it leaves open a cycle or two in the status bits, the early
-sync count and the interrupt sources. The model applies each of these in the
-cycle the specification names and keeps every register value with the cycle
-it took effect. A read whose setup phase is in cycle `s` must return a value
-that held in some cycle from `s - 3` to `s + 1`, and `irq_o` in cycle `c` must
-equal the model's interrupt line at some cycle from `c - 3` to `c + 1`. Shadow
-registers, `CTRL` and the other registers that only APB writes change are
-compared exactly. `CURRENT` is not compared after a frame ends, and
-`ERRLOG_HEAD` is not compared while the log is empty, because the
-specification leaves both open there.
+The model keeps each register value with the cycles it held in, and it makes
+every change in the cycle given under Register timing in the transmit
+interface specification. A record or a frame end of cycle `X` reaches the
+model's register file in `X + 1` and shows from `X + 2`, an early sync that
+allows cycle `e` shows from `e + 2`, and `STATUS` and `CURRENT` are taken from
+the sequencer state that the cycle begins with. `FETCH_BUSY` follows the
+`m_axi_arvalid_o` the monitor sees, because the specification times the fetch
+only to within 2 cycles, and the model checks that rise separately.
 
-Tests that put a counter clear, a log pop or an interrupt clear in the same
-cycle as an event check the same-cycle rule separately, because the lag above
-would otherwise let two orders pass.
+The scoreboard compares every read with the value of its setup phase and
+`irq_o` with the model's interrupt line in every cycle, with no tolerance.
+`CURRENT` is not compared after a frame ends, and `ERRLOG_HEAD` is not
+compared while the log is empty, because the specification leaves both open
+there. The same-cycle rules (a clear or a pop meeting a record) are part of
+the model, so the tests that place such accesses are compared like any other,
+and they check the outcome of each trial against the rule as well.
+
+`regs_timing` reads every register that follows the sequencer with its setup
+phase in the cycle before a change and in its first cycle. It also requires
+the model to show a change in that very cycle, so a probe cannot drift off the
+change it is meant for. A lag of one cycle in `LAST_EVENT` or in `STATUS`
+fails it.
 
 ## Running
 
@@ -128,19 +135,19 @@ Each line of `dv/tests/tx_tests.txt` names a test, its seed and any plusargs.
 | `regs_effective` | `FRAME_EVENTS`, `DEAD_TIME`, `FALLBACK_INTERVAL`, `SYNC_TIMEOUT` and `ABORT_CLAMP` at their special values |
 | `regs_irq` | each interrupt source under each enable, and write-one-to-clear |
 | `regs_log_overflow` | 19 flagged records into a log of 16, read out in order |
-| `regs_same_cycle` | counter clear, interrupt clear, log clear and a pop of a full log from two cycles before to five cycles after a record |
-| `regs_counter_clear` | counter clear and log clear each leave the other alone, clears without lane 0 do nothing, `COUNTER_CLEAR` reads 0, and a counter clear at a record and 4 cycles after one |
+| `regs_same_cycle` | counter clear, interrupt clear, log clear and a pop of a full log from two cycles before to five cycles after a slot end |
+| `regs_counter_clear` | counter clear and log clear each leave the other alone, clears without lane 0 do nothing, `COUNTER_CLEAR` reads 0, and a counter clear in the cycle a record is counted and in the cycle after |
 | `regs_ctrl_strobes` | `ENABLE`, `COMMIT`, `STOP` and `ABORT` act only with lane 0 written, and shadow registers take only the strobed lanes |
 | `random_frames` | random frames as in the fault campaign but without damage |
 | `counter_saturation` | each counter forced to 0xFFFFFFFD, then four events of its kind: it must reach 0xFFFFFFFF with `COUNTER_SAT`, stay there and not raise `COUNTER_SAT` again, then a counter clear around a record that steps `CNT_SKIPPED` from 0xFFFFFFFE and from 0xFFFFFFFF |
 | `ext_waiting_ctrl` | `COMMIT` and `STOP` acting at due - 1, due, due + 1, one cycle before the sync timeout and at it, each with no sync or a sync allowing the cycle before, the cycle of or the cycle after the action |
-| `frame_end_regs` | `STATUS`, `IRQ_STATUS` (`FRAME_DONE`), the record registers and a counter read 4 cycles after a frame end: last repeat in both modes, `STOP` in a slot and before the first slot, `ABORT` in flight and in the final slot, and a switch to a committed frame |
+| `frame_end_regs` | `STATUS`, `IRQ_STATUS` (`FRAME_DONE`), the record registers and a counter read from 4 cycles after a frame end: last repeat in both modes, `STOP` in a slot and before the first slot, `ABORT` in flight and in the final slot, and a switch to a committed frame |
+| `regs_timing` | the cycle before and the first cycle of each register change: a record in `LAST_EVENT`, `LAST_STATUS`, a counter, `ERRLOG_STATUS` and `IRQ_STATUS`, a slot start in `STATUS` and `CURRENT`, the end of an event and of a burst in `STATUS`, a commit, a frame start and a frame end, an inhibit edge and an early sync |
 | `external_random` | random external frames with syncs on time, late, early, at and one before the timeout, missing, in bursts and as long levels, and inhibits in slots and across slot starts |
 
-`frame_end_regs` and `ext_waiting_ctrl` place their reads so that the setup
-phase falls 4 cycles after the frame end, where only the value after the end
-is accepted. `CURRENT` is read in the final slot, because the specification
-leaves it open once the frame has ended.
+`frame_end_regs` and `ext_waiting_ctrl` place their reads from 4 cycles after
+the frame end, where every register shows it. `CURRENT` is read in the final
+slot, because the specification leaves it open once the frame has ended.
 
 ## Counter force
 
@@ -158,9 +165,9 @@ A frame number wrap needs 65,537 slots of at least 256 cycles, about 16.8
 million cycles. The testbench runs roughly 12,000 cycles a second in either
 size, which would make it a test of over 20 minutes, so no test covers the wrap.
 
-`regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access up to the
-record's own slot end must leave the record's effect, one more than 3 cycles
-after it must win, and in between either is allowed.
+`regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access phase up
+to one cycle after the slot end, where the register file takes the record,
+must leave the record's effect, and a later one must win.
 
 ## Fault campaign
 
