@@ -91,10 +91,12 @@ tx-faults:
 test-pair:
 	JOBS=$(or $(PAIR_JOBS),2) dv/run_pair.sh $(BUILD)/pair dv/tests/pair_tests.txt
 
-# Fifty seeds of the soak test, outside CI
+# Fifty seeds of the soak test and the long transmit runs, outside CI
 .PHONY: soak
 soak:
-	dv/run_top.sh $(BUILD)/top dv/tests/soak_seeds.txt
+	dv/run_top.sh $(BUILD)/top dv/tests/soak_seeds.txt; rx=$$?; \
+	JOBS=1 TEST_TIMEOUT=$(or $(TX_SOAK_TIMEOUT),3600) dv/run_tx.sh $(BUILD)/tx \
+	  dv/tests/tx_soak_tests.txt && exit $$rx
 
 # Targets measured at the top level
 accuracy:

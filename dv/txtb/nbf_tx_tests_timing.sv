@@ -19,6 +19,7 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
       "first_slot_after_trigger": first_slot_after_trigger();
       "late_first_after_trigger": late_first_after_trigger();
       "stop_waiting": stop_waiting();
+      "frame_wrap": frame_wrap();
       default: super.run_more(name, found);
     endcase
   endtask
@@ -304,5 +305,56 @@ class nbf_tx_tests_timing extends nbf_tx_tests_desc;
     env.stop();
     finish_frame();
     env.need_records = 1'b0;
+  endtask
+
+  // One event of 256 cycles per frame, played until 65,536 frames have passed, takes the
+  // 16-bit frame number through 0xFFFF to 0. Around the wrap the record registers are
+  // read in every slot, and the slots of frames 0xFFFF and 0 are inhibited, so their
+  // records also go through the error log.
+  task frame_wrap();
+    localparam int Wrap = 65536;
+    nbf_tx_frame f = new_frame(1, 0);
+    nbf_tx_desc d = good_desc(f, 0, 2, 4, 60, 0);
+    bit [31:0] v;
+    d.enable[0] = 1'b1;
+    d.interval = 256;
+    f.descs.push_back(d);
+    env.expect_that(d.min_interval(env.nch, 0) <= 256, "span fits 256");
+    env.limit_cycles = 256 * longint'(Wrap + 64) + 100_000;
+    env.run_frame(f);
+
+    for (int j = Wrap - 4; j < Wrap + 4; j++) begin
+      longint x;
+      env.wait_slots(j + 1, env.limit_cycles);
+      x = env.model.due;
+      if (j == Wrap - 2 || j == Wrap - 1) env.pins.inhibit_pulse(x - 6, 5);
+      env.apb.read(TxRegCurrent, v, env.model.slot_start + 8);
+      env.apb.read(TxRegLastEvent, v);
+      env.apb.read(TxRegLastStatus, v);
+      env.apb.read(TxRegErrLogStatus, v);
+    end
+    env.stop();
+    finish_frame();
+
+    // The model follows the same frame numbers and addresses
+    for (int j = Wrap - 4; j < Wrap + 4; j++) begin
+      nbf_tx_rec_t r = env.model.records[j];
+      bit skipped = j == Wrap - 1 || j == Wrap;
+      env.expect_that(r.frame == 16'(j) && r.event_no == 0 && r.fired == !skipped &&
+                      r.flags == (skipped ? 8'h10 : 8'h00),
+                      $sformatf("record of slot %0d: frame %0d fired %0b flags 0x%02h", j,
+                                r.frame, r.fired, r.flags));
+    end
+    foreach (env.model.fetched[k]) begin
+      if (env.model.fetched[k].seq < Wrap - 4 || env.model.fetched[k].seq >= Wrap + 4) continue;
+      env.expect_that(env.model.fetched[k].addr == f.addr(0),
+                      $sformatf("descriptor of slot %0d read at 0x%08h",
+                                env.model.fetched[k].seq, env.model.fetched[k].addr));
+    end
+    env.expect_that(env.model.fetched.size() >= Wrap + 4, "a descriptor for every slot");
+    env.expect_that(env.model.fetch_errors == 0, "every read address as specified");
+    env.expect_that(env.model.count_flag(4) == 2, "two inhibited slots");
+    $display("WRAP %0d slots, %0d descriptors, %0d cycles", env.model.slots.size(),
+             env.model.fetched.size(), env.now());
   endtask
 endclass

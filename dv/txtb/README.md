@@ -161,13 +161,24 @@ model takes the same value in the same cycle. The register file's assertions
 are switched off for that jump and on again two cycles later. Everything from
 the forced value on is compared as usual.
 
-A frame number wrap needs 65,537 slots of at least 256 cycles, about 16.8
-million cycles. The testbench runs roughly 12,000 cycles a second in either
-size, which would make it a test of over 20 minutes, so no test covers the wrap.
-
 `regs_same_cycle` prints one `SAME_CYCLE` line per trial. An access phase up
 to one cycle after the slot end, where the register file takes the record,
 must leave the record's effect, and a later one must win.
+
+## Frame number wrap
+
+The frame number wraps after 65,536 frames, and a frame takes at least one
+slot of 256 cycles, so no setting reaches the wrap in fewer than 16.8 million
+cycles. `frame_wrap` plays one event of 256 cycles per frame with
+`FRAME_REPEAT` 0 for 65,540 slots and then stops the frame. In the eight slots
+around the wrap it reads `CURRENT`, `LAST_EVENT`, `LAST_STATUS` and
+`ERRLOG_STATUS`, and it inhibits the slots of frames 0xFFFF and 0 so that
+their records also reach the error log, which is read out at the end. The
+model checks every read address as in any test, and the test requires the
+model's records around the wrap to carry frame numbers 0xFFFC to 3 and every
+descriptor there to be read from the frame base. At 16 elements the run takes
+686 s of CPU time (18 minutes on a loaded machine), far too long for
+`make test-tx`, so `make soak` runs it from `dv/tests/tx_soak_tests.txt`.
 
 ## Fault campaign
 
