@@ -15,38 +15,59 @@ time_limit=${TEST_TIMEOUT:-300}
 tests=$(grep -v '^\s*#' "$list" | grep . || true)
 [[ -n $tests ]] || { echo "run_pair: $list names no test"; exit 2; }
 
+# Sizes named in the list: the receive block always at 16 channels and 2 beams, the transmit
+# block at 16 elements (reduced) or 64 (tx64)
+declare -A tx_sizes=([reduced]=16 [tx64]=64)
+cfgs=()
+grep -v 'cfg=' <<<"$tests" | grep -q . && cfgs+=(reduced)
+for cfg in $(grep -o 'cfg=[a-z0-9]*' <<<"$tests" | sort -u | cut -d= -f2); do
+  [[ -n ${tx_sizes[$cfg]:-} ]] || { echo "run_pair: unknown size $cfg"; exit 2; }
+  [[ " ${cfgs[*]} " == *" $cfg "* ]] || cfgs+=("$cfg")
+done
+
 # Both blocks share the common packages and units, which Verilator must see once
-mkdir -p "$out/reduced"
+mkdir -p "$out"
 awk '!seen[$0]++' "$rx_f" "$tx_f" >"$out/rtl.f"
 read -r -a extra <<<"${NBF_VFLAGS:-}"
-verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps "${extra[@]}" \
-  -f "$out/rtl.f" -f dv/pair/pair.f --top-module nbf_pair_tb \
-  -DNBF_TB_NCH=16 -DNBF_TB_NBEAM=2 -DNBF_PAIR_TX_NCH=16 \
-  -Mdir "$out/reduced" -o Vnbf_pair_tb >"$out/reduced/build.log" 2>&1 ||
-  { tail -40 "$out/reduced/build.log"; echo "run_pair: Verilator failed"; exit 1; }
-make -C "$out/reduced" -f Vnbf_pair_tb.mk -j "$build_jobs" OPT_FAST=-O1 OPT_GLOBAL=-O1 \
-  >>"$out/reduced/build.log" 2>&1 ||
-  { tail -40 "$out/reduced/build.log"; echo "run_pair: C++ build failed"; exit 1; }
+for cfg in "${cfgs[@]}"; do
+  mkdir -p "$out/$cfg"
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --output-split 20000 --timescale 1ns/1ps "${extra[@]}" \
+    -f "$out/rtl.f" -f dv/pair/pair.f --top-module nbf_pair_tb \
+    -DNBF_TB_NCH=16 -DNBF_TB_NBEAM=2 -DNBF_PAIR_TX_NCH="${tx_sizes[$cfg]}" \
+    -Mdir "$out/$cfg" -o Vnbf_pair_tb >"$out/$cfg/build.log" 2>&1 ||
+    { tail -40 "$out/$cfg/build.log"; echo "run_pair: Verilator failed for $cfg"; exit 1; }
+  make -C "$out/$cfg" -f Vnbf_pair_tb.mk -j "$build_jobs" OPT_FAST=-O1 OPT_GLOBAL=-O1 \
+    >>"$out/$cfg/build.log" 2>&1 ||
+    { tail -40 "$out/$cfg/build.log"; echo "run_pair: C++ build failed for $cfg"; exit 1; }
+done
 
 mkdir -p "$out/logs"
 run_one() {
   local out=$1 limit=$2 name=$3 seed=$4
   shift 4
-  local log="$out/logs/${name}_${seed}.log"
+  local cfg=reduced args=()
+  for a in "$@"; do
+    case $a in
+      cfg=*) cfg=${a#cfg=} ;;
+      *) args+=("$a") ;;
+    esac
+  done
+  local log="$out/logs/${name}_${seed}_${cfg}.log"
   local start=$SECONDS rc=0
   # Assertions of the RTL log an error and the run goes on, so that the pairing checks still
   # reach a verdict. Any such error fails the test.
-  (cd "$out/logs" && timeout "$limit" ../reduced/Vnbf_pair_tb +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 "$@") >"$log" 2>&1 || rc=$?
+  (cd "$out/logs" && timeout "$limit" "../$cfg/Vnbf_pair_tb" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 "${args[@]}") \
+    >"$log" 2>&1 || rc=$?
   local asserts
   asserts=$(grep -c 'Assertion failed in nbf_pair_tb\.u_' "$log" || true)
   if [[ $rc -eq 0 && $asserts -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
-    echo "PASS $name $seed $((SECONDS - start))s"
+    echo "PASS $name $seed $cfg $((SECONDS - start))s"
   elif grep -q '^TEST FAILED' "$log" || grep -q '^TEST PASSED' "$log"; then
-    echo "FAIL $name $seed $((SECONDS - start))s assertions=$asserts log=$log"
+    echo "FAIL $name $seed $cfg $((SECONDS - start))s assertions=$asserts log=$log"
   else
-    echo "BROKEN $name $seed $((SECONDS - start))s rc=$rc log=$log"
+    echo "BROKEN $name $seed $cfg $((SECONDS - start))s rc=$rc log=$log"
   fi
 }
 export -f run_one

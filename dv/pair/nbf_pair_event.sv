@@ -42,6 +42,15 @@ class nbf_pair_event;
     enable[rng.range(0, nch-1)] = 1'b1;
   endfunction
 
+  // Delay one enabled element so that the event ends 16 cycles before the next slot, the
+  // latest the format rules allow, and return that element
+  function int fill_interval(nbf_rng rng, int nch);
+    int e;
+    do e = rng.range(0, nch - 1); while (!enable[e]);
+    delay[e] = interval - FireLatency - 16 - wave_length();
+    return e;
+  endfunction
+
   function void encode(nbf_model model, int index, ref bit [63:0] words[$]);
     bit [63:0] w;
     bit [31:0] crc;

@@ -22,6 +22,11 @@ class nbf_pair_monitor;
   bit [63:0] eol_word[$];
   int eol_data[$];
   longint eol_at[$];
+
+  // Every stream beat in order, for the receive model
+  bit [63:0] beat_data[$];
+  bit [7:0] beat_user[$];
+  bit beat_last[$];
   longint stream_cycle;
   int data_beats;
   bit ready_q;
@@ -116,6 +121,9 @@ class nbf_pair_monitor;
         continue;
       end
       if (axis.cb.tvalid === 1'b1 && ready_q) begin
+        beat_data.push_back(axis.cb.tdata);
+        beat_user.push_back(axis.cb.tuser);
+        beat_last.push_back(axis.cb.tlast === 1'b1);
         if (axis.cb.tlast === 1'b1) begin
           eol_word.push_back(axis.cb.tdata);
           eol_data.push_back(data_beats);

@@ -14,6 +14,7 @@ package nbf_pair_pkg;
   localparam bit [11:0] TxFrameEvents = 12'h018;
   localparam bit [11:0] TxFrameRepeat = 12'h01C;
   localparam bit [11:0] TxT0Offset = 12'h020;
+  localparam bit [11:0] TxAbortClamp = 12'h02C;
   localparam bit [11:0] TxFallback = 12'h030;
   localparam bit [11:0] TxSyncTimeout = 12'h034;
   localparam bit [11:0] TxRxTrigDefault = 12'h038;
@@ -34,6 +35,9 @@ package nbf_pair_pkg;
   localparam int TxFlagAborted = 7;
   localparam int TxCounters = 11;
   localparam int TxCntSyncEarly = 10;
+
+  // Cycles from a slot start to the first level of an element with delay 0
+  localparam int FireLatency = 4;
 
   // Receive line flag of a trigger whose transmit slot did not fire
   localparam int LineFlagTxSkipped = 13;

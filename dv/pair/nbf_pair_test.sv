@@ -1,8 +1,8 @@
 // Frames of both blocks linked by the receive trigger, with inhibit, bad descriptors and syncs
 
 class nbf_pair_test;
-  localparam int FireLatency = 4;
   localparam int SyncLatency = 3;
+  localparam int InhibitLatency = 4;
   // Cycles from the start of the external frame to its first sync. Event 0's descriptor is ready
   // long before, at a read latency of 64 cycles.
   localparam int FirstSync = 400;
@@ -49,6 +49,14 @@ class nbf_pair_test;
   // must still be sent although the frame has ended
   bit abort_last;
   int abort_after;
+  // Otherwise the external frame repeats until a STOP written in its last planned slot
+  bit stop_last;
+  // An inhibit pulse aborts the event of slot busy_slot - 1 in its last waveform cycles, and
+  // the clamp of ABORT_CLAMP 63 runs into slot busy_slot, which is skipped with BUSY
+  int busy_slot;
+  int busy_element;
+  int busy_offset;
+  int abort_clamp = 63;
   bit plant;
   int early_syncs;
   nbf_pair_slot slots[$];
@@ -63,6 +71,7 @@ class nbf_pair_test;
   bit [15:0] rx_rec_flags[$];
   bit done;
   int compared;
+  nbf_stim stim;
 
   function new(virtual nbf_ctl_if ctl, virtual nbf_adc_if adc_vif, virtual nbf_apb_if rx_apb_vif,
                virtual nbf_apb_if tx_apb_vif, virtual nbf_axi_if rx_axi_vif,
@@ -151,6 +160,30 @@ class nbf_pair_test;
       abort_offset = rng.chance(25) ? -1 : rng.range(0, last < 20 ? last : 20);
     end
 
+    // The BUSY pair of slots lies before the commit and away from the inhibit, and the event
+    // that is stretched to its interval is trusted. In its other repeats it must not be the
+    // event before the inhibit, whose rising edge would abort it there too. A further repeat
+    // of the first frame makes room when no slot is left.
+    forever begin
+      int candidates[$];
+      for (int g = 2; g <= first_b - 2; g++) begin
+        int stretched = (g - 1) % events[0];
+        bit clear = g - 1 > inhibit_first + inhibit_count || g < inhibit_first - 1;
+        if (clear && ev[0][stretched].trusted() && stretched != (inhibit_first - 1) % events[0])
+          candidates.push_back(g);
+      end
+      if (candidates.size() > 0) begin
+        busy_slot = candidates[rng.range(0, candidates.size() - 1)];
+        break;
+      end
+      first_b += events[0];
+    end
+    begin
+      nbf_pair_event e = ev[0][(busy_slot-1)%events[0]];
+      busy_element = e.fill_interval(rng, tx_nch);
+      busy_offset = rng.range(0, e.wave_length() - 1);
+    end
+
     late_first = rng.chance(50);
     commit_place = rng.range(0, 100);
     begin
@@ -159,6 +192,7 @@ class nbf_pair_test;
       abort_last = rng.chance(50) && e.trusted();
       if (abort_last && FireLatency + t0_offset < abort_after + 100)
         t0_offset = abort_after + 100 - FireLatency;
+      stop_last = !abort_last;
     end
     missing = rng.range(1, events[1] - 2);
     late = pick_other(1, events[1] - 1, missing);
@@ -176,10 +210,11 @@ class nbf_pair_test;
       s.flags[TxFlagAxi] = s.ev.axi_error;
       s.flags[TxFlagFormat] = s.ev.bad_format;
       s.flags[TxFlagInhibited] = g >= inhibit_first && g < inhibit_first + inhibit_count;
-      if (abort_in_flight && g == inhibit_first - 1) begin
+      if ((abort_in_flight && g == inhibit_first - 1) || g == busy_slot - 1) begin
         s.flags[TxFlagInhibited] = 1'b1;
         s.flags[TxFlagAborted]   = 1'b1;
       end
+      s.flags[TxFlagBusy] = g == busy_slot;
       if (s.segment) begin
         if (s.index == missing) s.sync = SyncMissing;
         else if (s.index == late) s.sync = SyncLate;
@@ -209,6 +244,9 @@ class nbf_pair_test;
     nbf_log::info($sformatf(
                   "%0d slots: %0d events internal, ALIGN %0b, commit at %0d %% of the interval before slot %0d, %0d events external, T0_OFFSET %0d",
                   slots.size(), events[0], align, commit_place, first_b, events[1], t0_offset));
+    nbf_log::info($sformatf("BUSY in slot %0d: element %0d of slot %0d clamped in wave cycle %0d",
+                            busy_slot, busy_element, busy_slot - 1, busy_offset));
+    if (stop_last) nbf_log::info("STOP in the last slot of the external frame");
     if (late_first) nbf_log::info("event 0 of the external frame arrives after its slot");
     if (abort_last)
       nbf_log::info($sformatf("ABORT %0d cycles after the start of the last slot", abort_after));
@@ -273,14 +311,13 @@ class nbf_pair_test;
     tx_apb.write(TxFrameBase, tx_base[seg]);
     tx_apb.write(TxFrameStride, tx_stride[seg]);
     tx_apb.write(TxFrameEvents, 32'(events[seg]));
-    tx_apb.write(TxFrameRepeat, seg == 0 ? 32'd0 : 32'd1);
+    tx_apb.write(TxFrameRepeat, seg == 0 || stop_last ? 32'd0 : 32'd1);
   endtask
 
   task start_frames();
     bit [31:0] status;
     int polls = 0;
-    nbf_stim stim = new(limit_cycles / 2);
-
+    stim = new(limit_cycles / 2);
     stim.fill_noise(rng, 2000);
     adc.start(stim);
     rx_apb.check(RegId, RxIdValue);
@@ -300,6 +337,7 @@ class nbf_pair_test;
     tx_apb.write(TxFallback, 32'(fallback));
     tx_apb.write(TxSyncTimeout, 32'(sync_timeout));
     tx_apb.write(TxRxTrigDefault, 32'd1);
+    tx_apb.write(TxAbortClamp, 32'(abort_clamp));
     tx_frame(0);
     tx_apb.write(TxCtrl, 32'h3 | (32'(align) << 5));
   endtask
@@ -351,8 +389,16 @@ class nbf_pair_test;
 
       if (g + 1 == inhibit_first && !abort_in_flight) mon.drive(started + interval / 2, 1'b0, 1'b1);
       if (g + 1 == inhibit_first + inhibit_count) mon.drive(started + interval / 2, 1'b0, 1'b0);
+      if (g + 1 == busy_slot) begin
+        longint abort_at = started + FireLatency + slots[g].ev.delay[busy_element] + busy_offset;
+        mon.drive(abort_at - InhibitLatency, 1'b0, 1'b1);
+        mon.drive(abort_at, 1'b0, 1'b0);
+      end
       if (slots[g].early_sync) mon.sync_edge(started + interval / 3);
-      if (g + 1 == slots.size()) break;
+      if (g + 1 == slots.size()) begin
+        if (stop_last) stop_frame(due);
+        break;
+      end
 
       // A not-ready first slot begins at FALLBACK_INTERVAL without a sync or the sample grid, and
       // the sync sent meanwhile is ignored without a count
@@ -391,6 +437,20 @@ class nbf_pair_test;
     if (mon.cycle + 4 > trigger)
       nbf_log::error($sformatf("ABORT done in cycle %0d, too close to the trigger in cycle %0d",
                                mon.cycle, trigger));
+  endtask
+
+  // STOP in the last slot ends the frame at its boundary, so it still runs after the write
+  task stop_frame(longint due);
+    bit [31:0] status;
+    tx_apb.write(TxCtrl, 32'h15 | (32'(align) << 5));
+    tx_apb.read(TxStatus, status);
+    if (!status[0]) nbf_log::error("transmit frame ended before the boundary after STOP");
+    if (mon.cycle + 4 > due)
+      nbf_log::error($sformatf("STOP done in cycle %0d, too close to the boundary %0d", mon.cycle,
+                               due));
+    while (mon.cycle < due + 4) @(mon.tick);
+    tx_apb.read(TxStatus, status);
+    if (status[0]) nbf_log::error("transmit frame still running after the boundary after STOP");
   endtask
 
   task drain_log();
@@ -467,6 +527,67 @@ class nbf_pair_test;
 
   // Checks
 
+  // Every receive line against the receive model, from the triggers seen. Each trigger's
+  // sample period and phase give its w0, and its slot gives the frame and the table, so that
+  // every end-of-line word must match the model's exactly and every clean line, also one
+  // with TX_SKIPPED, must be bit-exact.
+  function void check_lines(int count);
+    nbf_line lines[$];
+    nbf_scoreboard sb = new();
+    int exact = 0;
+    for (int i = 0; i < count; i++) begin
+      nbf_line ln = new();
+      int seg = slots[i].segment;
+      longint offset = mon.pulse_at[i] - adc.base;
+      ln.line_no = i;
+      ln.w0 = int'(offset >>> 1);
+      ln.trig_phase = offset[0];
+      ln.tx_skipped = mon.pulse_skip[i];
+      ln.beams_log2 = 1;
+      ln.first = 0;
+      ln.width = NCH;
+      ln.length = lengths[seg];
+      ln.table_index = slots[i].index;
+      ln.table_addr = rx_base[seg] + rx_stride[seg] * 32'(slots[i].index);
+      lines.push_back(ln);
+    end
+    model.ingest(stim, 0, 0);
+    model.sequence_lines(lines);
+    foreach (lines[j]) begin
+      nbf_decoded d = new();
+      bit [63:0] words[$];
+      bit [1:0] resp[$];
+      bit [63:0] header = rx_mem.peek(lines[j].table_addr);
+      int words_in_table = int'(header[55:43]);
+      rx_mem.fetch(lines[j].table_addr, words_in_table < 1 ? 1 : words_in_table, words, resp);
+      model.decode(words, resp, lines[j], d);
+      model.evaluate(lines[j], d);
+    end
+    model.share_retired_flags(lines);
+    model.share_empty_skips(lines);
+
+    sb.load(lines);
+    foreach (mon.beat_data[k]) sb.put(mon.beat_data[k], mon.beat_user[k], mon.beat_last[k]);
+    sb.final_check();
+    foreach (lines[j]) begin
+      nbf_line ln = lines[j];
+      bit [63:0] mask = ~(64'(ln.dont_care) << 32);
+      if (!ln.check_data)
+        nbf_log::error($sformatf("line %0d: the plan meant it clean, the model gives flags 0x%04h",
+                                 j, ln.exp_flags));
+      if (j >= mon.eol_word.size()) continue;
+      if ((mon.eol_word[j] & mask) != (model.eol_word(ln) & mask))
+        nbf_log::error($sformatf("line %0d: end-of-line word 0x%016h, model 0x%016h", j,
+                                 mon.eol_word[j], model.eol_word(ln)));
+      else compared++;
+      if (ln.check_data && ln.eol_seen && ln.mismatches == 0 && ln.beats_seen == ln.len_eff)
+        exact++;
+    end
+    if (exact == 0) nbf_log::error("no receive line compared bit-exact");
+    nbf_log::info($sformatf("PAIR %0d receive lines bit-exact against the model, %0d data beats",
+                            exact, sb.compared));
+  endfunction
+
   task check_counter(nbf_apb_driver apb, bit [11:0] addr, int expected, string what);
     bit [31:0] value;
     apb.read(addr, value);
@@ -521,9 +642,11 @@ class nbf_pair_test;
       else compared++;
     end
 
-    // One line per trigger, in order, TX_SKIPPED exactly on the skipped ones
+    // One line per trigger, in order, TX_SKIPPED exactly on the skipped ones, and every line
+    // as the receive model has it
     if (lines != pulses)
       nbf_log::error($sformatf("%0d end-of-line beats for %0d receive triggers", lines, pulses));
+    check_lines(pulses < slots.size() ? pulses : slots.size());
     for (int i = 0; i < lines; i++) begin
       bit [63:0] w = mon.eol_word[i];
       bit skip = i < pulses ? mon.pulse_skip[i] : 1'b0;

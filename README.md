@@ -234,7 +234,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Bounded proofs | `tx_seq` is bounded at 20 cycles with intervals of up to 8 cycles, `T0_OFFSET` up to 2 and sync timeouts of 1 to 3, and its harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span within the interval). `tx_fetch` is bounded at 18 cycles at 2 elements with the descriptor checker replaced by a free outcome. A k-induction of the fetch failed for want of helper invariants. |
 | Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. It needs 11.4 minutes of CPU time (18 minutes on a loaded machine), so `make test-tx` never reaches the wrap. |
 | Counter force | `counter_saturation` forces each counter to 0xFFFFFFFD inside the design, the only place the testbench reaches into it, and switches off the register file's own assertions for three cycles around each force. |
-| Pairing test scope | The pairing test runs the reduced builds only (16 transmit elements, 16 receive channels and 2 beams), checks receive line data by beat count rather than bit-exact, and has no `BUSY` slot or `STOP`. |
+| Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in one of its nine runs. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
 | APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |

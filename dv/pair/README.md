@@ -6,11 +6,13 @@ beamformer `nbf_top` side by side on one 96 MHz clock, with `rx_trig_o` on
 Every transmit slot whose event has the receive-trigger flag sends one
 trigger, so the receive block must end exactly one line per slot, in slot
 order, and mark with `TX_SKIPPED` the lines whose slot did not fire. We check
-that this holds through inhibits, bad descriptors, late and missing syncs and a
-commit of both blocks.
+that this holds through inhibits, an abort clamp that skips a slot for `BUSY`,
+bad descriptors, late and missing syncs, a commit of both blocks and a `STOP`,
+and we check every line against the receive beamformer's reference model.
 
-Both blocks are built small: 16 transmit elements, and 16 receive channels with
-2 beams. Each block has its own APB driver and AXI memory (`nbf_apb_driver`
+The receive block is built with 16 channels and 2 beams. The transmit block
+has 16 elements, or 64 in the runs marked `cfg=tx64` in the test list. Each
+block has its own APB driver and AXI memory (`nbf_apb_driver`
 and `nbf_axi_mem` of the receive testbench, 64 cycles of read latency). The
 receive ADC driver plays noise on every channel, and `sample_i` is channel 0's
 valid, so the transmit block sees the receive block's sample grid.
@@ -26,8 +28,9 @@ transmit event numbers.
 | first frame | internal mode, 5 to 7 events, repeated until the commit, `ALIGN` on half the seeds | `FRAME_LINES` equal to the event count, lines of 900 to 1,100 samples |
 | damage | one descriptor with a wrong CRC and one with `SLVERR` on word 7, both in every repeat | none |
 | inhibit | `inhibit_i` high over 2 or 3 slots, rising mid-interval or, on half the seeds, while the event before them is in flight (from one cycle before its slot start) | none |
+| busy | before the commit, away from the inhibit, one event whose last element is delayed to end 16 cycles before the next slot, the latest the format rules allow. A 4-cycle `inhibit_i` pulse aborts it in a cycle of that element's waveform, and with `ABORT_CLAMP` 63 the clamp runs into the next slot, which is skipped with `BUSY` | the aborted slot's line is clean, the `BUSY` slot's line has `TX_SKIPPED` |
 | commit | both blocks committed one after the other, anywhere from the trigger to 150 cycles before the slot boundary | the next trigger takes table 0 of the new frame |
-| second frame | external mode, 5 or 6 events, played once, `SYNC_TIMEOUT` 1,000 | lines of 800 to 1,000 samples |
+| second frame | external mode, 5 or 6 events, `SYNC_TIMEOUT` 1,000, played once on the seeds that abort, and otherwise repeated until a `STOP` written in its last planned slot, which must end it at that slot's boundary | lines of 800 to 1,000 samples |
 | syncs | on time (0 to 40 cycles after the due cycle), one late (400 to 900 cycles), one missing, one early sync, and on half the seeds a descriptor whose interval fails the format rules | none |
 | abort | on some seeds `CTRL.ABORT` is written after the last event has ended and before its trigger, which must still come | the last line is clean |
 | late descriptor | on half the seeds event 0 of the external frame is held in memory until 300 cycles after `FALLBACK_INTERVAL`, so its slot begins not ready at the fallback interval | the skipped line takes table 0 |
@@ -53,10 +56,11 @@ Both error logs are popped every 600 cycles.
 | triggers | one per slot, `rx_skip_o` exactly on the slots the plan skips, and low for an event aborted in flight, which fired |
 | end-of-line beats | one per trigger, line numbers 0, 1, 2 and so on, no flag but `TX_SKIPPED`, which is set exactly when the trigger had `rx_skip_o` |
 | pulsers | some element drives between the start of a fired slot and the next start, none in a skipped slot (an event aborted in flight is not checked) |
-| line data | every line, skipped or not, delivers its full length in data beats |
+| receive lines | the receive model (`nbf_model` of the receive testbench) evaluates one line per trigger, with `w0` and the phase from the trigger's cycle, `TX_SKIPPED` from `rx_skip_o`, and the table and length from the trigger's slot. Every end-of-line word must equal the model's, and every line, skipped or not, must be clean apart from `TX_SKIPPED` and bit-exact in data and `tuser`, through the receive scoreboard |
 | transmit error log | one entry per flagged slot in slot order, with its frame, event, flags and fired bit, and the line of the same index carries `TX_SKIPPED` when the slot did not fire |
 | receive error log | one entry per skipped slot, in order, with the slot's index as line number and `TX_SKIPPED` as its only flag |
 | counters | each transmit counter against the plan, receive `CNT_LINES` equal to the slots, `CNT_DAMAGED` and `CNT_TX_SKIPPED` equal to the skipped slots, both `ERRLOG_STATUS` empty with nothing lost |
+| stop | the frame still runs after the `STOP` write and no longer 4 cycles after the boundary |
 | end | `FRAME_DONE` set, no frame running, receive block idle |
 
 A run with no end-of-line beat, no flagged slot or no error log entry fails.
@@ -71,8 +75,9 @@ make test-pair
 dv/run_pair.sh build/pair dv/tests/pair_tests.txt
 ```
 
-A single test runs from `build/pair/logs` as
-`../reduced/Vnbf_pair_tb +TEST=pair_frame +SEED=1`. `+VERBOSE` logs every
+Each size named in the list is built once. A single test runs from
+`build/pair/logs` as `../reduced/Vnbf_pair_tb +TEST=pair_frame +SEED=1`, or
+with `../tx64/Vnbf_pair_tb` at 64 transmit elements. `+VERBOSE` logs every
 trigger and end-of-line beat. The plan is printed at the start of each run.
 `+PLANT` expects slot 0 to be skipped for an inhibit that is never driven, so
 the run must fail.
