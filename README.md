@@ -232,7 +232,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | --- | --- |
 | Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. The receive beamformer fixed the same fault with a retiming flop at the entry of every unit, which the transmit block does not have yet. That run was stopped in the second iteration of detailed routing (24,221 violations after the first), and no transmit layout has reached the end of the flow. |
 | Bounded proofs | `tx_seq` is bounded at 20 cycles with intervals of up to 8 cycles, `T0_OFFSET` up to 2 and sync timeouts of 1 to 3, and its harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span within the interval). `tx_fetch` is bounded at 18 cycles at 2 elements with the descriptor checker replaced by a free outcome. A k-induction of the fetch failed for want of helper invariants. |
-| Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. It needs 11.4 minutes of CPU time (18 minutes on a loaded machine), so `make test-tx` never reaches the wrap. |
+| Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter force | `counter_saturation` forces each counter to 0xFFFFFFFD inside the design, the only place the testbench reaches into it, and switches off the register file's own assertions for three cycles around each force. |
 | Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in one of its nine runs. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |

@@ -176,9 +176,10 @@ around the wrap it reads `CURRENT`, `LAST_EVENT`, `LAST_STATUS` and
 their records also reach the error log, which is read out at the end. The
 model checks every read address as in any test, and the test requires the
 model's records around the wrap to carry frame numbers 0xFFFC to 3 and every
-descriptor there to be read from the frame base. At 16 elements the run takes
-686 s of CPU time (18 minutes on a loaded machine), far too long for
-`make test-tx`, so `make soak` runs it from `dv/tests/tx_soak_tests.txt`.
+descriptor there to be read from the frame base. At 16 elements two runs on a
+loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), far too
+long for `make test-tx`, so `make soak` runs it from
+`dv/tests/tx_soak_tests.txt`.
 
 ## Fault campaign
 
