@@ -234,10 +234,9 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | --- | --- |
 | Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. That run was stopped in the second iteration of detailed routing (24,221 violations after the first). Every unit and the pin synchronizers now take the reset through a retiming flop of their own at their entry, as in the receive beamformer, but no transmit layout has run since, and none has reached the end of the flow. A first `make synth-tx` of that RTL merged the five retiming flops into one, because Yosys shares identical flops once the block is flattened. The flop now carries a keep attribute on its process as well, which keeps one flop per instance in a small Yosys check. `make synth-tx` has not been run again since. |
 | Proof scope | `tx_seq` and `tx_fetch` are unbounded proofs by k-induction for any effective frame settings, but the sequencer's harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span above `FireLatency` within the interval), and `tx_fetch` runs at 2 elements with the descriptor checker replaced by a free outcome and frames at base 0 and stride 256. |
-| Frame number wrap | No kept test reaches the 16-bit wrap of the frame number, which takes about 16.8 million cycles at the shortest interval. |
-| Register latency in the testbench | The specification lets the register file show a record, an early sync, a frame end or a change of `STATUS` up to 3 cycles late, and the testbench accepts any of those cycles, so a lag within them is not caught. |
+| Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
-| Pairing test scope | The pairing test runs the reduced builds only (16 transmit elements, 16 receive channels and 2 beams), checks receive line data by beat count rather than bit-exact, and has no `BUSY` slot or `STOP`. |
+| Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in one of its nine runs. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
 | APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |
