@@ -79,6 +79,26 @@ module nbf_sram_1p
         .A_BIST_DIN ({WIDTH{1'b0}}),
         .A_BIST_BM  ({WIDTH{1'b0}})
     );
+  end else if (DEPTH == 512 && WIDTH == 64) begin : g_512x64
+    RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (en_i),
+        .A_WEN      (we_i),
+        .A_REN      (~we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({WIDTH{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR({AddrW{1'b0}}),
+        .A_BIST_DIN ({WIDTH{1'b0}}),
+        .A_BIST_BM  ({WIDTH{1'b0}})
+    );
   end else begin : g_no_macro
     $fatal(1, "nbf_sram_1p: no SG13G2 macro for %0d x %0d", DEPTH, WIDTH);
   end

@@ -1,0 +1,235 @@
+/* Nagoya-BF I/Q and color-flow processor register map, stream formats and interrupts */
+#ifndef NBF_FLOW_REGS_H
+#define NBF_FLOW_REGS_H
+
+/* Register offsets */
+#define NBF_FLOW_REG_ID                 0x000u
+#define NBF_FLOW_REG_VERSION            0x004u
+#define NBF_FLOW_REG_CTRL               0x008u
+#define NBF_FLOW_REG_STATUS             0x00Cu
+#define NBF_FLOW_REG_BEAMS              0x010u
+#define NBF_FLOW_REG_DECIMATION         0x014u
+#define NBF_FLOW_REG_DEMOD_FREQ         0x018u
+#define NBF_FLOW_REG_IQ_LINES           0x01Cu
+#define NBF_FLOW_REG_PACKETS            0x020u
+#define NBF_FLOW_REG_ENSEMBLE           0x024u
+#define NBF_FLOW_REG_WALL_TAPS          0x028u
+#define NBF_FLOW_REG_WALL_COEF          0x02Cu
+#define NBF_FLOW_REG_FLOW_START         0x030u
+#define NBF_FLOW_REG_FLOW_LENGTH        0x034u
+#define NBF_FLOW_REG_RANGE_AVG          0x038u
+#define NBF_FLOW_REG_FLOW_THRESHOLD     0x03Cu
+#define NBF_FLOW_REG_INVALID_MASK       0x040u
+#define NBF_FLOW_REG_FRAME_ORIGIN       0x044u
+#define NBF_FLOW_REG_IRQ_STATUS         0x050u
+#define NBF_FLOW_REG_IRQ_ENABLE         0x054u
+#define NBF_FLOW_REG_LAST_LINE          0x060u
+#define NBF_FLOW_REG_LAST_FLAGS         0x064u
+#define NBF_FLOW_REG_LAST_INFO          0x068u
+#define NBF_FLOW_REG_CURRENT            0x06Cu
+#define NBF_FLOW_REG_ERRLOG_HEAD        0x080u
+#define NBF_FLOW_REG_ERRLOG_POP         0x084u
+#define NBF_FLOW_REG_ERRLOG_STATUS      0x088u
+#define NBF_FLOW_REG_COUNTER_CLEAR      0x08Cu
+
+/* Counters, 32-bit saturating */
+#define NBF_FLOW_REG_CNT_INPUT_LINES    0x090u
+#define NBF_FLOW_REG_CNT_IQ_LINES       0x094u
+#define NBF_FLOW_REG_CNT_FLOW_LINES     0x098u
+#define NBF_FLOW_REG_CNT_DAMAGED        0x09Cu
+#define NBF_FLOW_REG_CNT_GAPS           0x0A0u
+#define NBF_FLOW_REG_CNT_DISCARDED      0x0A4u
+#define NBF_FLOW_REG_CNT_LOST_PACKETS   0x0A8u
+#define NBF_FLOW_REG_CNT_REJECTED       0x0ACu
+#define NBF_FLOW_CNT_COUNT              8u
+
+/* FIR bank, entry k at COEF_BASE + 4k */
+#define NBF_FLOW_REG_COEF_BASE          0x100u
+#define NBF_FLOW_COEF_COUNT             64u
+#define NBF_FLOW_REG_COEF(k)            (NBF_FLOW_REG_COEF_BASE + 4u * (k))
+#define NBF_FLOW_COEF_VALUE_SHIFT       0u
+#define NBF_FLOW_COEF_VALUE_MASK        0xFFFFu
+
+/* Reset values that are not zero; BEAMS resets to NBEAM, 4 in the product */
+#define NBF_FLOW_ID_RESET               0x4E42464Cu
+#define NBF_FLOW_VERSION_RESET          0x00010000u
+#define NBF_FLOW_CTRL_RESET             0x4u
+#define NBF_FLOW_STATUS_RESET           0x1u
+#define NBF_FLOW_BEAMS_RESET            4u
+#define NBF_FLOW_DECIMATION_RESET       4u
+#define NBF_FLOW_IQ_LINES_RESET         1u
+#define NBF_FLOW_ENSEMBLE_RESET         8u
+#define NBF_FLOW_WALL_TAPS_RESET        2u
+#define NBF_FLOW_WALL_COEF_RESET        0x071u
+#define NBF_FLOW_FLOW_LENGTH_RESET      256u
+#define NBF_FLOW_RANGE_AVG_RESET        1u
+#define NBF_FLOW_INVALID_MASK_RESET     0x20DFu
+
+/* CTRL */
+#define NBF_FLOW_CTRL_ENABLE_SHIFT          0u
+#define NBF_FLOW_CTRL_ENABLE_MASK           0x1u
+#define NBF_FLOW_CTRL_COMMIT_SHIFT          1u
+#define NBF_FLOW_CTRL_COMMIT_MASK           0x2u
+#define NBF_FLOW_CTRL_CHECK_NUMBERS_SHIFT   2u
+#define NBF_FLOW_CTRL_CHECK_NUMBERS_MASK    0x4u
+
+/* STATUS */
+#define NBF_FLOW_STATUS_IDLE_SHIFT            0u
+#define NBF_FLOW_STATUS_IDLE_MASK             0x1u
+#define NBF_FLOW_STATUS_RUNNING_SHIFT         1u
+#define NBF_FLOW_STATUS_RUNNING_MASK          0x2u
+#define NBF_FLOW_STATUS_COMMIT_PENDING_SHIFT  2u
+#define NBF_FLOW_STATUS_COMMIT_PENDING_MASK   0x4u
+#define NBF_FLOW_STATUS_ALIGNED_SHIFT         3u
+#define NBF_FLOW_STATUS_ALIGNED_MASK          0x8u
+#define NBF_FLOW_STATUS_COMMIT_ERROR_SHIFT    4u
+#define NBF_FLOW_STATUS_COMMIT_ERROR_MASK     0x10u
+
+/* Frame settings, shadowed, read back as written */
+#define NBF_FLOW_BEAMS_COUNT_SHIFT              0u
+#define NBF_FLOW_BEAMS_COUNT_MASK               0x7u
+#define NBF_FLOW_DECIMATION_FACTOR_SHIFT        0u
+#define NBF_FLOW_DECIMATION_FACTOR_MASK         0xFu
+#define NBF_FLOW_DEMOD_FREQ_STEP_SHIFT          0u
+#define NBF_FLOW_DEMOD_FREQ_STEP_MASK           0xFFFFFFu
+#define NBF_FLOW_IQ_LINES_COUNT_SHIFT           0u
+#define NBF_FLOW_IQ_LINES_COUNT_MASK            0xFFFu
+#define NBF_FLOW_PACKETS_COUNT_SHIFT            0u
+#define NBF_FLOW_PACKETS_COUNT_MASK             0xFFu
+#define NBF_FLOW_ENSEMBLE_COUNT_SHIFT           0u
+#define NBF_FLOW_ENSEMBLE_COUNT_MASK            0x1Fu
+#define NBF_FLOW_WALL_TAPS_COUNT_SHIFT          0u
+#define NBF_FLOW_WALL_TAPS_COUNT_MASK           0x3u
+#define NBF_FLOW_WALL_COEF_C0_SHIFT             0u
+#define NBF_FLOW_WALL_COEF_C0_MASK              0x7u
+#define NBF_FLOW_WALL_COEF_C1_SHIFT             4u
+#define NBF_FLOW_WALL_COEF_C1_MASK              0x70u
+#define NBF_FLOW_WALL_COEF_C2_SHIFT             8u
+#define NBF_FLOW_WALL_COEF_C2_MASK              0x700u
+#define NBF_FLOW_FLOW_START_SAMPLE_SHIFT        0u
+#define NBF_FLOW_FLOW_START_SAMPLE_MASK         0x1FFFu
+#define NBF_FLOW_FLOW_LENGTH_DEPTHS_SHIFT       0u
+#define NBF_FLOW_FLOW_LENGTH_DEPTHS_MASK        0x3FFu
+#define NBF_FLOW_RANGE_AVG_DEPTHS_SHIFT         0u
+#define NBF_FLOW_RANGE_AVG_DEPTHS_MASK          0xFu
+#define NBF_FLOW_FLOW_THRESHOLD_LOG_SHIFT       0u
+#define NBF_FLOW_FLOW_THRESHOLD_LOG_MASK        0xFFFFu
+#define NBF_FLOW_INVALID_MASK_FLAGS_SHIFT       0u
+#define NBF_FLOW_INVALID_MASK_FLAGS_MASK        0xFFFFu
+#define NBF_FLOW_FRAME_ORIGIN_LINE_SHIFT        0u
+#define NBF_FLOW_FRAME_ORIGIN_LINE_MASK         0xFFFFu
+
+/* Commit limits */
+#define NBF_FLOW_MIN_ENSEMBLE           2u
+#define NBF_FLOW_MAX_ENSEMBLE           16u
+#define NBF_FLOW_MAX_WALL_TAPS          3u
+#define NBF_FLOW_MAX_WALL_SUM           4u
+#define NBF_FLOW_MAX_LENGTH             512u
+#define NBF_FLOW_WINDOW_END             8192u
+
+/* Interrupt bits, shared by IRQ_STATUS and IRQ_ENABLE */
+#define NBF_FLOW_IRQ_LINE_DONE_BIT        0u
+#define NBF_FLOW_IRQ_LINE_DAMAGED_BIT     1u
+#define NBF_FLOW_IRQ_LINE_GAP_BIT         2u
+#define NBF_FLOW_IRQ_PACKET_LOST_BIT      3u
+#define NBF_FLOW_IRQ_COMMIT_APPLIED_BIT   4u
+#define NBF_FLOW_IRQ_COMMIT_REJECTED_BIT  5u
+#define NBF_FLOW_IRQ_IDLE_BIT             6u
+#define NBF_FLOW_IRQ_LOG_OVERFLOW_BIT     7u
+#define NBF_FLOW_IRQ_COUNTER_SAT_BIT      8u
+#define NBF_FLOW_IRQ_LINE_DONE            (1u << NBF_FLOW_IRQ_LINE_DONE_BIT)
+#define NBF_FLOW_IRQ_LINE_DAMAGED         (1u << NBF_FLOW_IRQ_LINE_DAMAGED_BIT)
+#define NBF_FLOW_IRQ_LINE_GAP             (1u << NBF_FLOW_IRQ_LINE_GAP_BIT)
+#define NBF_FLOW_IRQ_PACKET_LOST          (1u << NBF_FLOW_IRQ_PACKET_LOST_BIT)
+#define NBF_FLOW_IRQ_COMMIT_APPLIED       (1u << NBF_FLOW_IRQ_COMMIT_APPLIED_BIT)
+#define NBF_FLOW_IRQ_COMMIT_REJECTED      (1u << NBF_FLOW_IRQ_COMMIT_REJECTED_BIT)
+#define NBF_FLOW_IRQ_IDLE                 (1u << NBF_FLOW_IRQ_IDLE_BIT)
+#define NBF_FLOW_IRQ_LOG_OVERFLOW         (1u << NBF_FLOW_IRQ_LOG_OVERFLOW_BIT)
+#define NBF_FLOW_IRQ_COUNTER_SAT          (1u << NBF_FLOW_IRQ_COUNTER_SAT_BIT)
+#define NBF_FLOW_IRQ_ALL_MASK             0x1FFu
+
+/* LAST_LINE, LAST_FLAGS, LAST_INFO and CURRENT */
+#define NBF_FLOW_LAST_LINE_NUMBER_SHIFT     0u
+#define NBF_FLOW_LAST_LINE_NUMBER_MASK      0xFFFFu
+#define NBF_FLOW_LAST_LINE_COUNT_SHIFT      16u
+#define NBF_FLOW_LAST_LINE_COUNT_MASK       0xFFFF0000u
+#define NBF_FLOW_LAST_FLAGS_UPSTREAM_SHIFT  0u
+#define NBF_FLOW_LAST_FLAGS_UPSTREAM_MASK   0xFFFFu
+#define NBF_FLOW_LAST_FLAGS_BLOCK_SHIFT     16u
+#define NBF_FLOW_LAST_FLAGS_BLOCK_MASK      0xFFFF0000u
+#define NBF_FLOW_LAST_INFO_KIND_SHIFT       0u
+#define NBF_FLOW_LAST_INFO_KIND_MASK        0x1u
+#define NBF_FLOW_LAST_INFO_VALID_SHIFT      31u
+#define NBF_FLOW_LAST_INFO_VALID_MASK       0x80000000u
+#define NBF_FLOW_CURRENT_POSITION_SHIFT     0u
+#define NBF_FLOW_CURRENT_POSITION_MASK      0x1FFFu
+#define NBF_FLOW_CURRENT_LINE_SHIFT         16u
+#define NBF_FLOW_CURRENT_LINE_MASK          0xFFFF0000u
+
+/* Error log, read ERRLOG_HEAD before ERRLOG_POP */
+#define NBF_FLOW_ERRLOG_DEPTH                 8u
+#define NBF_FLOW_ERRLOG_HEAD_LINE_SHIFT       0u
+#define NBF_FLOW_ERRLOG_HEAD_LINE_MASK        0xFFFFu
+#define NBF_FLOW_ERRLOG_HEAD_KIND_SHIFT       16u
+#define NBF_FLOW_ERRLOG_HEAD_KIND_MASK        0x10000u
+#define NBF_FLOW_ERRLOG_HEAD_VALID_SHIFT      31u
+#define NBF_FLOW_ERRLOG_HEAD_VALID_MASK       0x80000000u
+#define NBF_FLOW_ERRLOG_POP_UPSTREAM_SHIFT    0u
+#define NBF_FLOW_ERRLOG_POP_UPSTREAM_MASK     0xFFFFu
+#define NBF_FLOW_ERRLOG_POP_BLOCK_SHIFT       16u
+#define NBF_FLOW_ERRLOG_POP_BLOCK_MASK        0x7F0000u
+#define NBF_FLOW_ERRLOG_POP_VALID_SHIFT       31u
+#define NBF_FLOW_ERRLOG_POP_VALID_MASK        0x80000000u
+#define NBF_FLOW_ERRLOG_STATUS_COUNT_SHIFT    0u
+#define NBF_FLOW_ERRLOG_STATUS_COUNT_MASK     0xFu
+#define NBF_FLOW_ERRLOG_STATUS_OVERFLOW_SHIFT 8u
+#define NBF_FLOW_ERRLOG_STATUS_OVERFLOW_MASK  0x100u
+#define NBF_FLOW_ERRLOG_STATUS_LOST_SHIFT     16u
+#define NBF_FLOW_ERRLOG_STATUS_LOST_MASK      0xFFFF0000u
+
+/* COUNTER_CLEAR */
+#define NBF_FLOW_COUNTER_CLEAR_COUNTERS_SHIFT  0u
+#define NBF_FLOW_COUNTER_CLEAR_COUNTERS_MASK   0x1u
+#define NBF_FLOW_COUNTER_CLEAR_ERRLOG_SHIFT    1u
+#define NBF_FLOW_COUNTER_CLEAR_ERRLOG_MASK     0x2u
+
+/* Output stream TUSER bits */
+#define NBF_FLOW_TUSER_EOL_BIT           0u
+#define NBF_FLOW_TUSER_KIND_BIT          1u
+#define NBF_FLOW_TUSER_EOL               (1u << NBF_FLOW_TUSER_EOL_BIT)
+#define NBF_FLOW_TUSER_KIND_FLOW         (1u << NBF_FLOW_TUSER_KIND_BIT)
+
+/* End-of-line beat, 64-bit tdata */
+#define NBF_FLOW_EOL_LINE_SHIFT          0u
+#define NBF_FLOW_EOL_COUNT_SHIFT         16u
+#define NBF_FLOW_EOL_UPSTREAM_SHIFT      32u
+#define NBF_FLOW_EOL_BLOCK_SHIFT         48u
+#define NBF_FLOW_EOL_FIELD_MASK          0xFFFFu
+
+/* Flow data beat, 64-bit tdata */
+#define NBF_FLOW_BEAT_PHASE_SHIFT        0u
+#define NBF_FLOW_BEAT_LOG_R0_SHIFT       16u
+#define NBF_FLOW_BEAT_LOG_R1_SHIFT       32u
+#define NBF_FLOW_BEAT_FLAGS_SHIFT        48u
+#define NBF_FLOW_BEAT_FIELD_MASK         0xFFFFu
+#define NBF_FLOW_DEPTH_BELOW_THRESHOLD   0x1u
+#define NBF_FLOW_DEPTH_SAT               0x2u
+
+/* Block flags, bits 63:48 of an end-of-line beat and 31:16 of LAST_FLAGS */
+#define NBF_FLOW_FLAG_LINE_GAP_BIT        0u
+#define NBF_FLOW_FLAG_LONG_LINE_BIT       1u
+#define NBF_FLOW_FLAG_IQ_SAT_BIT          2u
+#define NBF_FLOW_FLAG_FLOW_SAT_BIT        3u
+#define NBF_FLOW_FLAG_MEMBER_INVALID_BIT  4u
+#define NBF_FLOW_FLAG_SHORT_MEMBER_BIT    5u
+#define NBF_FLOW_FLAG_PACKET_DAMAGED_BIT  6u
+#define NBF_FLOW_FLAG_LINE_GAP            (1u << NBF_FLOW_FLAG_LINE_GAP_BIT)
+#define NBF_FLOW_FLAG_LONG_LINE           (1u << NBF_FLOW_FLAG_LONG_LINE_BIT)
+#define NBF_FLOW_FLAG_IQ_SAT              (1u << NBF_FLOW_FLAG_IQ_SAT_BIT)
+#define NBF_FLOW_FLAG_FLOW_SAT            (1u << NBF_FLOW_FLAG_FLOW_SAT_BIT)
+#define NBF_FLOW_FLAG_MEMBER_INVALID      (1u << NBF_FLOW_FLAG_MEMBER_INVALID_BIT)
+#define NBF_FLOW_FLAG_SHORT_MEMBER        (1u << NBF_FLOW_FLAG_SHORT_MEMBER_BIT)
+#define NBF_FLOW_FLAG_PACKET_DAMAGED      (1u << NBF_FLOW_FLAG_PACKET_DAMAGED_BIT)
+#define NBF_FLOW_FLAG_COUNT               7u
+
+#endif /* NBF_FLOW_REGS_H */
