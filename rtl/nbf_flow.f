@@ -1,5 +1,4 @@
 +incdir+rtl
-rtl/nbf_pkg.sv
 rtl/nbf_flow_pkg.sv
 rtl/nbf_rst_sync.sv
 rtl/nbf_rst_retime.sv
