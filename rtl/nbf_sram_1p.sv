@@ -1,6 +1,5 @@
 // Single-port SRAM wrapper, read data in the cycle after the access
-module nbf_sram_1p
-#(
+module nbf_sram_1p #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned WIDTH = 64
 ) (
