@@ -103,6 +103,11 @@ accuracy:
 delays:
 	python3 dv/py/accuracy.py delays --build $(BUILD)/delays
 
+# I/Q and flow estimates of the I/Q and color-flow processor against double precision
+.PHONY: flow-accuracy
+flow-accuracy:
+	dv/run_flow_accuracy.sh $(BUILD)/flow_accuracy
+
 # SymbiYosys proofs at small sizes, one .sby file each
 .PHONY: formal
 formal:
@@ -139,6 +144,12 @@ synth:
 # The transmit beamformer, whole, at NBF_NCH elements
 synth-tx:
 	NBF_BLOCK=tx NBF_NCH=$(NBF_NCH) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
+	  syn/synth.sh
+
+# The I/Q and color-flow processor, whole, at NBF_NBEAM beams
+.PHONY: synth-flow
+synth-flow:
+	NBF_BLOCK=flow NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
 # Layout unit by unit, one unit per run, outside CI

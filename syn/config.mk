@@ -29,6 +29,11 @@ export DESIGN_NAME      = nbf_tx_top
 export DESIGN_NICKNAME  = nbf_tx_$(NBF_NCH)
 export SYNTH_SLANG_ARGS = -G NCH=$(NBF_NCH)
 nbf_file_list := rtl/nbf_tx.f
+else ifeq ($(NBF_BLOCK),flow)
+export DESIGN_NAME      = nbf_flow_top
+export DESIGN_NICKNAME  = nbf_flow_$(NBF_NBEAM)
+export SYNTH_SLANG_ARGS = -G NBEAM=$(NBF_NBEAM)
+nbf_file_list := rtl/nbf_flow.f
 else ifeq ($(NBF_UNIT),)
 export DESIGN_NAME      = nbf_top
 export DESIGN_NICKNAME  = nbf_$(NBF_NCH)x$(NBF_NBEAM)

@@ -14,6 +14,10 @@ if [[ $block == tx ]]; then
   nickname=nbf_tx_${nch}
   top=nbf_tx_top
   nbeam_label=
+elif [[ $block == flow ]]; then
+  nickname=nbf_flow_${nbeam}
+  top=nbf_flow_top
+  nbeam_label=
 else
   nickname=nbf_${nch}x${nbeam}
   top=nbf_top
@@ -50,12 +54,13 @@ flow_var() {
 }
 
 # Leaf modules
-# The transmit block has none, because its channels are small.
+# The transmit block and the I/Q and color-flow processor have none, because
+# they have few repeated instances.
 # Every channel and lane instance of these modules is the same logic, but the
 # SystemVerilog frontend names each instance apart, so the flow would map
 # each one again. We map each leaf once as its own design, keep it as a black
 # box in the top, and join the netlists before timing.
-if [[ $block == tx ]]; then
+if [[ $block == tx || $block == flow ]]; then
   leaves=()
 else
   leaves=(${NBF_SYN_LEAVES-nbf_interp_engine nbf_delay_lane nbf_lane_reader})
@@ -113,7 +118,7 @@ fast_libs=$(flow_var FAST_LIB_FILES)
 
 NBF_SYN_RESULTS=$joined \
   NBF_SYN_SUMMARY=$summary \
-  NBF_SYN_CONFIG="$top NCH=$nch${nbeam_label}" \
+  NBF_SYN_CONFIG="$top $([[ $block == flow ]] && echo "NBEAM=$nbeam" || echo "NCH=$nch${nbeam_label}")" \
   NBF_SYN_SECONDS=$synth_seconds \
   NBF_SYN_SLOW_LIBS=$slow_libs \
   NBF_SYN_FAST_LIBS=$fast_libs \
