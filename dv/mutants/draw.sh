@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Draw mutant lines: [MUTANT_BLOCK=rx|tx] dv/mutants/draw.sh [seed [lines per class]]
+# Draw mutant lines: [MUTANT_BLOCK=rx|tx|flow] dv/mutants/draw.sh [seed [lines per class]]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,14 +8,15 @@ mutate=dv/mutants/mutate.py
 per_class=${2:-15}
 
 # Units are the module files. The package, the top level, the SRAM wrappers and
-# the reset synchronizer carry no logic of their own to mutate.
+# the reset synchronizer carry no logic of their own to mutate, and the sine
+# table of the flow block is generated.
 case $block in
   rx)
     table=dv/mutants/mutants.tsv
     top_list=dv/tests/top_tests.txt
     prefix=m
     seed=${1:-nagoya}
-    mapfile -t files < <(ls rtl/*.sv | grep -vE '/nbf_(tx_.*|sync)\.sv$' |
+    mapfile -t files < <(ls rtl/*.sv | grep -vE '/nbf_(tx_.*|flow_.*|sync)\.sv$' |
       grep -vE '/nbf_(pkg|top|sram_1p|sram_2p|rst_sync)\.sv$')
     ;;
   tx)
@@ -25,8 +26,15 @@ case $block in
     seed=${1:-atsuta}
     mapfile -t files < <(ls rtl/nbf_tx_*.sv | grep -vE '/nbf_tx_(pkg|top)\.sv$')
     ;;
+  flow)
+    table=dv/mutants/flow_mutants.tsv
+    top_list=dv/tests/flow_tests.txt
+    prefix=f
+    seed=${1:-tokoname}
+    mapfile -t files < <(ls rtl/nbf_flow_*.sv | grep -vE '/nbf_flow_(pkg|top|sincos)\.sv$')
+    ;;
   *)
-    echo "unknown block $block, expected rx or tx" >&2
+    echo "unknown block $block, expected rx, tx or flow" >&2
     exit 2
     ;;
 esac
@@ -68,9 +76,9 @@ last_id=$((first_id + count - 1))
 
 {
   if [[ $new_table -eq 1 ]]; then
-    echo "# Every row is a deliberate test bug. It is applied only to a copy of the RTL under"
-    echo "# build/mutants, never to rtl/. Rows are never edited. A row leaves only when it does"
-    echo "# not build or its line is gone, and later draws only add rows."
+    echo "# Every row is a deliberate test bug. It is applied only to a copy of the RTL in the"
+    echo "# mutant build folder, never to rtl/. Rows are never edited. A row leaves only when it"
+    echo "# does not build or its line is gone, and later draws only add rows."
   fi
   printf '# draw seed=%s lines=%d ids=%s%02d-%s%02d\n' "$seed" "$count" "$prefix" "$first_id" \
     "$prefix" "$last_id"

@@ -47,6 +47,30 @@ DATAPATH = {
     "log_lost_q",
     "nbf_tx_seq": "cur_frame_d cur_event_d timer_d rx_timer_d flight_d slot_interval last_event_q "
     "last_frame_q rx_load_q",
+    # I/Q and color flow: samples, phases, coefficients, products, sums, estimates, register
+    # values and counters
+    "nbf_flow_cordic": "x_i y_i x_q y_q z_q x_o z_o",
+    "nbf_flow_corr": "wall_filter product coef samples_q issue_x entry_read history_wdata wf_y_i wf_y_q "
+    "ac_power_q ac_cross_re_q ac_cross_im_q r0_full r1_re_full r1_im_full r0_over r1_re_over "
+    "r1_im_over r0_next r1_re_next r1_im_next nw_r0_q nw_r1_re_q nw_r1_im_q sums_wdata wdata sum_o",
+    "nbf_flow_decimator": "coef_sel coef_q lane_sample sample_o",
+    "nbf_flow_estimator": "normalize clamp_log history_q history term av1_r0_q av1_r1_re_q av1_r1_im_q "
+    "av2_r0_q av2_r1_re_q av2_r1_im_q nm1_r1_re_q nm1_r1_im_q nm1_abs_re_q nm1_abs_im_q either lead "
+    "nm2_lead_q nm2_r1_re_q nm2_r1_im_q log_r0_wide range_log log_r0_calc log_r0 side_d.scale "
+    "side_d.log_r0 nm3_x_q nm3_y_q phase_round phase_q log_x_wide scale_log log_r1_calc "
+    "result.phase result.log_r0 result.log_r1 out_est_q est_o",
+    "nbf_flow_fir_lane": "operand_q quadrature_q product_q chain sum next acc_i_q acc_q_q finished_q "
+    "rounded_q clipped held_i_q sample_out_q sample_o",
+    "nbf_flow_framer": "head_data data_masked data_o",
+    "nbf_flow_log2": "value_i lead frac lead_q frac_q nonzero_q log_o",
+    "nbf_flow_mixer": "demod_freq phase_q index_q quadrant offset direct mirror table_addr table_value "
+    "table_pos cos_lookup minus_sin_lookup next_cos_q factor_q minus_sin_q x_q product_q i_q sample_q "
+    "sample_o",
+    "nbf_flow_output": "delay_in lanes second_data_q beat_d.data beat_q count_q m_axis_tdata_o",
+    "nbf_flow_regs": "strobed magnitude wall_sum window_end effective read_data read_data_q prdata_o "
+    "shadow_q coef_shadow_q frame_q coef_q cnt_index cnt_value cnt_step_max count_q log_count_kept "
+    "log_write_ptr log_head_q log_tail_q log_count_q log_lost_q",
+    "nbf_flow_remainder": "trial shift_d rem_d shift_q rem_q divisor_q quotient_o remainder_o",
 }
 DATAPATH = {unit: set(names.split()) for unit, names in DATAPATH.items()}
 
@@ -118,10 +142,59 @@ TX_TOP_RULES = [
     ("nbf_tx_regs", "", "normal_frame"),
 ]
 
+# The same for the I/Q and color-flow processor. The first match wins and
+# mixed_frames takes the rest.
+FLOW_TOP_RULES = [
+    ("nbf_flow_mixer", "", "bmode_frames"),
+    ("nbf_flow_fir_lane", r"clip|sat|Sample(Max|Min)|rounded", "mixed_frames"),
+    ("nbf_flow_fir_lane", "", "bmode_frames"),
+    ("nbf_flow_decimator", r"tail|partial|blocks|eol", "back_to_back"),
+    ("nbf_flow_decimator", r"sat", "mixed_frames"),
+    ("nbf_flow_decimator", "", "bmode_frames"),
+    ("nbf_flow_corr", r"sat", "mixed_frames"),
+    ("nbf_flow_corr", r"defer|sums_due|read_req|write|issue", "throughput"),
+    ("nbf_flow_corr", r"limit|out_send", "f3_short_member"),
+    ("nbf_flow_corr", r"fresh|pkt_iq", "f1_gap_packets"),
+    ("nbf_flow_corr", "", "flow_ensembles"),
+    ("nbf_flow_estimator", r"sat", "mixed_frames"),
+    ("nbf_flow_estimator", r"eol", "back_to_back"),
+    ("nbf_flow_estimator", "", "flow_ensembles"),
+    ("nbf_flow_cordic", "", "flow_ensembles"),
+    ("nbf_flow_log2", "", "flow_ensembles"),
+    ("nbf_flow_remainder", "", "f2_reset_align"),
+    ("nbf_flow_framer", r"gap|last_no|head_no", "line_gaps"),
+    ("nbf_flow_framer", r"lost|running_fall", "enable_toggle"),
+    ("nbf_flow_framer", r"long|beats_q|MaxBeats", "long_lines"),
+    ("nbf_flow_framer", r"invalid|up_flags|acc_up|head_flags", "invalid_members"),
+    ("nbf_flow_framer", r"short|limit|cover", "f3_short_member"),
+    ("nbf_flow_framer", r"owe|room|pairs|in_window|tail|completes|extra|fifo_count|push_i",
+     "output_stalls"),
+    ("nbf_flow_framer", r"apply|commit|frame_start", "commits"),
+    ("nbf_flow_framer", r"check_numbers", "numbers_unchecked"),
+    ("nbf_flow_framer", r"enable|hold", "enable_toggle"),
+    ("nbf_flow_framer", r"idle|age_", "f5_disable_commit"),
+    ("nbf_flow_framer", r"rem_|job|align|origin|frame_len", "f2_reset_align"),
+    ("nbf_flow_framer", r"member|packet|fresh|proc|damaged|open", "f1_gap_packets"),
+    ("nbf_flow_framer", r"sub_q|groups|win_", "f4_order"),
+    ("nbf_flow_framer", r"lane|beams", "bmode_frames"),
+    ("nbf_flow_output", r"second|lanes|beams", "bmode_frames"),
+    ("nbf_flow_output", r"fifo|tvalid|tready", "output_stalls"),
+    ("nbf_flow_output", r"est_", "flow_ensembles"),
+    ("nbf_flow_output", r"delay|queue", "f4_order"),
+    ("nbf_flow_regs", r"irq|log_|cnt_|count|damaged|line_done|last_", "regs_irq_log"),
+    ("nbf_flow_regs", r"legal|wall_sum|window_end|magnitude|reject|error", "illegal_commits"),
+    ("nbf_flow_regs", r"commit|pending|apply|refused", "commits"),
+    ("nbf_flow_regs", r"enable|check_numbers", "enable_toggle"),
+    ("nbf_flow_regs", r"beams_log2|decim_log2", "bmode_frames"),
+    ("nbf_flow_regs", r"range_log2|wall_coef", "flow_ensembles"),
+    ("nbf_flow_regs", "", "regs_access"),
+]
+
 # Per block: rules, the test for lines no rule names, and the id and test prefixes
 BLOCKS = {
     "rx": (TOP_RULES, "random_mix", "m", "top"),
     "tx": (TX_TOP_RULES, "normal_frame", "t", "tx"),
+    "flow": (FLOW_TOP_RULES, "mixed_frames", "f", "flow"),
 }
 
 KEYWORDS = {
@@ -852,9 +925,9 @@ def test_for(unit, text, block="rx"):
 def top_seed(test, top_list, block="rx"):
     """Entry of a test in the top-level list as top:name:seed.
 
-    The receive block takes the first full-size entry. The transmit block takes
-    the first reduced one where the list has it, because it builds in a quarter
-    of the time, and the first entry otherwise.
+    The receive block takes the first full-size entry. The transmit and flow
+    blocks take the first reduced one where the list has it, because it builds
+    faster, and the first entry otherwise.
     """
     entries = []
     for text in Path(top_list).read_text().splitlines():

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Run mutants against their tests: [MUTANT_BLOCK=rx|tx] dv/mutants/run.sh [id ...]
+# Run mutants against their tests: [MUTANT_BLOCK=rx|tx|flow] dv/mutants/run.sh [id ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-# The transmit block keeps its own table and lists and runs under a folder of its own
+# The transmit and flow blocks keep their own tables and lists and run under
+# folders of their own
 case ${MUTANT_BLOCK:-rx} in
   rx)
     table=dv/mutants/mutants.tsv
@@ -19,8 +20,15 @@ case ${MUTANT_BLOCK:-rx} in
     equivalent=dv/mutants/tx_equivalent.txt
     out=${MUTANT_BUILD:-build/mutants}/tx
     ;;
+  flow)
+    table=dv/mutants/flow_mutants.tsv
+    retest=dv/mutants/flow_retest.txt
+    waived=dv/mutants/flow_waived.txt
+    equivalent=dv/mutants/flow_equivalent.txt
+    out=${MUTANT_BUILD:-build/mutants}/flow
+    ;;
   *)
-    echo "unknown block $MUTANT_BLOCK, expected rx or tx" >&2
+    echo "unknown block $MUTANT_BLOCK, expected rx, tx or flow" >&2
     exit 2
     ;;
 esac
@@ -89,7 +97,7 @@ done
 # compiles from scratch, which is slow but gives the same verdicts.
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-export NBF_VFLAGS="--output-groups 0"
+export NBF_VFLAGS="--output-groups 0" NBF_FLOW_VFLAGS="--output-groups 0"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${MUTANT_CCACHE:-$out/ccache} CCACHE_MAXSIZE=8G
 else
@@ -110,11 +118,13 @@ prepare() {
 }
 
 # Fields of a top-level test: name, seed, configuration and plusargs. Receive
-# tests are named top:name:seed and transmit tests tx:name:seed.
+# tests are named top:name:seed, transmit tests tx:name:seed and flow tests
+# flow:name:seed.
 test_fields() {
   local test=$1 kind name seed fields list=top_tests.txt
   IFS=: read -r kind name seed <<<"$test"
   [[ $kind == tx ]] && list=tx_tests.txt
+  [[ $kind == flow ]] && list=flow_tests.txt
   fields=$(awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { $1 = $2 = ""; print; exit }' \
     "$out/snapshot/dv/tests/$list")
   echo "$name $seed $fields"
@@ -204,6 +214,39 @@ tx_verdict() {
   fi
 }
 
+# The flow runner works like the transmit one, with its results and logs in a
+# folder named after the list
+run_flow() {
+  local dir=$1 test=$2 limit=$3 log=$4 jobs=$5 rc=0 name seed rest
+  read -r name seed rest <<<"$(test_fields "$test")"
+  if [[ -z $seed ]]; then
+    echo "no line for $test in the test list" >"$log"
+    echo no-build
+    return
+  fi
+  echo "$name $seed $rest" >"$dir/flow_list.txt"
+  (cd "$dir" && KNOWN=/dev/null JOBS=1 BUILD_JOBS=$jobs TEST_TIMEOUT=$limit \
+    timeout $((build_limit + limit)) dv/run_flow.sh build/flow "$dir/flow_list.txt") >"$log" 2>&1 || rc=$?
+  flow_verdict "$dir/build/flow" "$log" "$rc"
+}
+
+# The flow runner counts a design assertion as a crash, but here it is a kill
+flow_verdict() {
+  local build=$1 log=$2 rc=$3 result
+  result=$(cat "$build/logs/flow_list/results.txt" 2>/dev/null | head -n 1)
+  if grep -q '^build_flowtb: .* failed' "$log" || [[ -z $result && $rc -ne 124 ]]; then
+    echo no-build
+  elif [[ -z $result || $result == *rc=124* ]]; then
+    echo time-out
+  elif [[ $result == PASS* ]]; then
+    echo passed
+  elif [[ $result == FAIL* ]] || grep -qE '^ERROR test=|Assertion failed' "$build"/logs/flow_list/*.log 2>/dev/null; then
+    echo failed
+  else
+    echo crashed
+  fi
+}
+
 # Unit testbenches build and run in one script
 run_unit() {
   local dir=$1 test=$2 limit=$3 log=$4 rc=0
@@ -225,7 +268,7 @@ run_unit() {
 # Drop generated C++ and objects to save space, logs stay
 prune() {
   find "$1" \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.gch' -o -name '*.d' \
-    -o -name 'V*_tb' -o -name 'V*_txtb' -o -name 'Vtb*' \) -type f -delete 2>/dev/null || true
+    -o -name 'V*_tb' -o -name 'V*_txtb' -o -name 'V*_flowtb' -o -name 'Vtb*' \) -type f -delete 2>/dev/null || true
 }
 
 test_key() {
@@ -254,27 +297,30 @@ baseline_top() {
   prune "$dir/build"
 }
 
-# The transmit baseline of one size runs all its tests in one call of the
-# runner. Its build is done once the runner has made its log folder.
-baseline_tx() {
-  local cfg=$1 dir="$out/baseline/tx_$1" start=$SECONDS pid rc=0 test name seed verdict seconds
+# A transmit or flow baseline of one size runs all its tests in one call of
+# the runner. Its build is done once the runner has made its log folder.
+baseline_runner() {
+  local kind=$1 cfg=$2 dir="$out/baseline/$1_$2" start=$SECONDS pid rc=0 test name seed verdict seconds
+  local results
   prepare "$dir"
-  for test in "${@:3}"; do
+  for test in "${@:4}"; do
     test_fields "$test"
-  done >"$dir/tx_list.txt"
-  (cd "$dir" && KNOWN=/dev/null JOBS=$jobs BUILD_JOBS=$2 TEST_TIMEOUT=${MUTANT_BASELINE_LIMIT:-3600} \
-    dv/run_tx.sh build/tx "$dir/tx_list.txt") >"$dir/run.log" 2>&1 &
+  done >"$dir/${kind}_list.txt"
+  results=$dir/build/$kind/results.txt
+  [[ $kind == flow ]] && results=$dir/build/flow/logs/flow_list/results.txt
+  (cd "$dir" && KNOWN=/dev/null JOBS=$jobs BUILD_JOBS=$3 TEST_TIMEOUT=${MUTANT_BASELINE_LIMIT:-3600} \
+    "dv/run_$kind.sh" "build/$kind" "$dir/${kind}_list.txt") >"$dir/run.log" 2>&1 &
   pid=$!
-  while kill -0 "$pid" 2>/dev/null && [[ ! -d $dir/build/tx/logs ]]; do
+  while kill -0 "$pid" 2>/dev/null && [[ ! -d $dir/build/$kind/logs ]]; do
     sleep 2
   done
-  touch "$out/baseline/built_tx_$cfg"
-  echo "baseline build tx $cfg: done in $((SECONDS - start)) s"
+  touch "$out/baseline/built_${kind}_$cfg"
+  echo "baseline build $kind $cfg: done in $((SECONDS - start)) s"
   wait "$pid" || rc=$?
-  for test in "${@:3}"; do
+  for test in "${@:4}"; do
     IFS=: read -r _ name seed <<<"$test"
     read -r verdict _ _ _ seconds _ < <(awk -v name="$name" -v seed="$seed" '$2 == name && $3 == seed' \
-      "$dir/build/tx/results.txt" 2>/dev/null) || true
+      "$results" 2>/dev/null) || true
     case ${verdict:-} in
       PASS) verdict=passed ;;
       FAIL) verdict=failed ;;
@@ -346,9 +392,9 @@ mutant() {
       cfg=$(test_cfg "$test")
       wait_for "$out/baseline/built_$cfg"
       verdict=$(build_top "$dir" "$cfg" "${row_build_jobs[$cfg]:-$build_jobs}")
-    elif [[ $test == tx:* ]]; then
+    elif [[ $test == tx:* || $test == flow:* ]]; then
       cfg=$(test_cfg "$test")
-      wait_for "$out/baseline/built_tx_$cfg"
+      wait_for "$out/baseline/built_${test%%:*}_$cfg"
     fi
     wait_for "$out/baseline/tests/$(test_key "$test")"
     read -r base_verdict base_seconds <"$out/baseline/tests/$(test_key "$test")"
@@ -365,6 +411,9 @@ mutant() {
         tx:*)
           verdict=$(run_tx "$dir" "$test" "$limit" "$dir/test.log" "${row_build_jobs[tx_$cfg]:-$build_jobs}")
           ;;
+        flow:*)
+          verdict=$(run_flow "$dir" "$test" "$limit" "$dir/test.log" "${row_build_jobs[flow_$cfg]:-$build_jobs}")
+          ;;
         *) verdict=$(run_unit "$dir" "$test" "$limit" "$dir/test.log") ;;
       esac
       case $verdict in
@@ -380,7 +429,7 @@ mutant() {
         *)
           status=$verdict
           [[ $verdict == no-build ]] && detail=$(grep -h -m1 '%Error' "$dir/build.log" "$dir/test.log" \
-            "$dir"/build/tx/*/build.log 2>/dev/null | cut -c1-110) || true
+            "$dir"/build/tx/*/build.log "$dir"/build/flow/*/build.log 2>/dev/null | cut -c1-110) || true
           ;;
       esac
     fi
@@ -425,9 +474,9 @@ for id in "${selected[@]}"; do
       tests_of_cfg[$cfg]+="$test"$'\n'
       [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
       ;;
-    tx:*)
+    tx:* | flow:*)
       cfg=$(test_cfg "$test")
-      tests_of_cfg[tx_$cfg]+="$test"$'\n'
+      tests_of_cfg[${test%%:*}_$cfg]+="$test"$'\n'
       [[ $cfg == full ]] && rank_of[$id]=0 || rank_of[$id]=1
       ;;
     *)
@@ -452,10 +501,11 @@ fi
 per_build=$((jobs / 2 > 1 ? jobs / 2 : 1))
 declare -A row_build_jobs=([full]=$((per_build > build_jobs ? per_build : build_jobs)))
 row_build_jobs[tx_full]=${row_build_jobs[full]}
+row_build_jobs[flow_full]=${row_build_jobs[full]}
 for cfg in "${!tests_of_cfg[@]}"; do
   mapfile -t cfg_tests < <(printf '%s' "${tests_of_cfg[$cfg]}" | sort -u)
-  if [[ $cfg == tx_* ]]; then
-    baseline_tx "${cfg#tx_}" "$per_build" "${cfg_tests[@]}" &
+  if [[ $cfg == tx_* || $cfg == flow_* ]]; then
+    baseline_runner "${cfg%%_*}" "${cfg#*_}" "$per_build" "${cfg_tests[@]}" &
   else
     baseline_top "$cfg" "$per_build" "${cfg_tests[@]}" &
   fi
