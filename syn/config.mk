@@ -34,6 +34,11 @@ export DESIGN_NAME      = nbf_flow_top
 export DESIGN_NICKNAME  = nbf_flow_$(NBF_NBEAM)
 export SYNTH_SLANG_ARGS = -G NBEAM=$(NBF_NBEAM)
 nbf_file_list := rtl/nbf_flow.f
+# Two arrays pass the flow's 4,096-bit memory limit and are meant as logic:
+# the mixer's sine table (a constant of 1,025 x 15 bits that synthesis reads
+# as a ROM) and the 64-beat output FIFO (64 x 66 flops). The ensemble memory
+# is in SRAM macros.
+export SYNTH_MEMORY_MAX_BITS = 32768
 else ifeq ($(NBF_UNIT),)
 export DESIGN_NAME      = nbf_top
 export DESIGN_NICKNAME  = nbf_$(NBF_NCH)x$(NBF_NBEAM)
