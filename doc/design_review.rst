@@ -360,3 +360,70 @@ pairing test runs both blocks in ``make test-pair``.
        and later slots go on while the read is outstanding.
      - ``first_slot_fallback``
      - passes
+
+I/Q and color-flow processor
+----------------------------
+
+The plan of the I/Q and color-flow processor was reviewed in the same way
+before its RTL was written, by a reviewer who had no part in it. Each finding
+has a top-level test that drives its failing case against the reference
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 12 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+     - Result
+   * - F1. Two packets A and B of 4 members, line 3 lost. Line 4 is processed
+       as A's last member and A is flagged, but the position then jumps so
+       that line 5 is B's second member. No member of B wrote fresh entries,
+       so B sums A's members with its own and leaves unflagged. With lines 2
+       to 5 lost, A gives no flow line at all and nothing counts it.
+     - high
+     - Every packet that a gap touches is damaged, the first member a packet
+       processes starts its sums afresh, and a packet whose last member is
+       never processed gives no flow line and is counted as lost.
+     - ``f1_gap_packets``
+     - passes
+   * - F2. A 128-line frame of 64 I/Q lines and 8 packets of 8, reset of the
+       block released at beat 400 of line 70. Taking that partial line as
+       position 0 sends flow members out as I/Q lines and averages B-mode
+       lines as packets in every later frame, with no flag.
+     - high
+     - After a reset the block discards input through the first end-of-line
+       beat and aligns its frame position from that number and
+       ``FRAME_ORIGIN`` with a sequential remainder unit.
+     - ``f2_reset_align``
+     - passes
+   * - F3. D = 2, four beams, a 512-depth window, 3-tap wall filter, member 3
+       cut at 100 depths. Counting the missing depths as zero holds member 4
+       for about 1,650 cycles, and a short last member needs more output
+       credits than a small FIFO can grant, a hang.
+     - high
+     - A short member updates only the depths it covers, and the flow line
+       carries only the depths of the packet's shortest member, flagged
+       ``SHORT_MEMBER``. No input beat owes more than 17 output beats.
+     - ``f3_short_member``
+     - passes
+   * - F4. D = 2, four beams, the window reaching the end of the frame's last
+       flow member, the next frame's first I/Q line back to back. The I/Q
+       branch is about 28 cycles shorter, so I/Q beats overtake the flow
+       line's last depths once per frame.
+     - medium
+     - The I/Q branch is delayed to the estimator branch's latency (36
+       cycles), so lines leave in input order.
+     - ``f4_order``
+     - passes
+   * - F5. ``ENABLE`` cleared at beat 300 of an I/Q line, then a commit of
+       D = 4 and a new FIR bank a few APB cycles later. The rest of the line
+       mixed two filters with no flag, and an open packet gave no flow line.
+     - medium
+     - The block is idle only once the line in progress has left the output
+       FIFO, a commit waits for that, and a packet cut off by a disable is
+       counted as lost.
+     - ``f5_disable_commit``
+     - passes
