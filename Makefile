@@ -123,11 +123,13 @@ faults:
 coverage:
 	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
 
-# Planted test bugs, every row of dv/mutants/mutants.tsv
+# Planted test bugs, every row of the receive, transmit and flow tables in dv/mutants
 .PHONY: mutants
 mutants:
 	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh; rx=$$?; \
-	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=tx dv/mutants/run.sh && exit $$rx
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=tx dv/mutants/run.sh; tx=$$?; \
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=flow dv/mutants/run.sh && \
+	  [ $$rx -eq 0 ] && [ $$tx -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

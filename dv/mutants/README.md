@@ -69,6 +69,28 @@ same verdicts as above. Its later tests, waivers and proofs are in
 `tx_retest.txt`, `tx_waived.txt` and `tx_equivalent.txt`, again with at most
 two waivers. Catching tests are named `tx:<name>:<seed>`. Every copy builds
 and runs through `dv/run_tx.sh` with a list of its one test, so the build limit
-and the test limit add up to one wall-clock limit. `make mutants` runs the
-receive table first and then the transmit table, and fails if either fails.
+and the test limit add up to one wall-clock limit.
+
+## Flow block
+
+The I/Q and color-flow processor has its own table too, `flow_mutants.tsv`,
+with ids `f01` upwards. It was drawn with `MUTANT_BLOCK=flow draw.sh tokoname`
+from the flow units, which are `rtl/nbf_flow_*.sv` without the package, the
+top and the generated sine table `nbf_flow_sincos.sv`. The receive draw leaves
+the flow units out, as it does the transmit ones. Samples, phases,
+coefficients, products, sums, estimates, register values and counters count as
+datapath. The catching tests come from `dv/tests/flow_tests.txt`, and as in
+the transmit block a drawn test is the reduced entry (2 beams) of its name.
+
+`MUTANT_BLOCK=flow run.sh` runs the table under `build/mutants/flow/` with the
+verdicts above, and its later tests, waivers and proofs are in
+`flow_retest.txt`, `flow_waived.txt` and `flow_equivalent.txt`. Catching tests
+are named `flow:<name>:<seed>`. Every copy builds and runs through
+`dv/run_flow.sh` with a list of its one test. That runner reports a run that
+stops on a design assertion as broken, so the mutant runner looks for the
+assertion in the test log and counts the row as killed, as it does for the
+other blocks.
+
+`make mutants` runs the receive, transmit and flow tables in turn and fails if
+any of them fails.
 
