@@ -86,10 +86,24 @@ test-tx:
 tx-faults:
 	JOBS=$(or $(TX_JOBS),3) dv/run_tx_faults.sh $(BUILD)/tx dv/tests/tx_fault_campaign.txt
 
+# I/Q and color-flow processor against its reference model, both sizes, one run at a time
+.PHONY: test-flow flow-faults
+test-flow:
+	JOBS=$(or $(FLOW_JOBS),1) dv/run_flow.sh $(BUILD)/flowtb dv/tests/flow_tests.txt
+
+# Random campaign with invalid, short and long lines, line gaps and output stalls
+flow-faults:
+	JOBS=$(or $(FLOW_JOBS),1) dv/run_flow.sh $(BUILD)/flowtb dv/tests/flow_fault_campaign.txt
+
 # Transmit block driving the receive block's trigger
 .PHONY: test-pair
 test-pair:
 	JOBS=$(or $(PAIR_JOBS),2) dv/run_pair.sh $(BUILD)/pair dv/tests/pair_tests.txt
+
+# Receive block streaming into the I/Q and color-flow processor
+.PHONY: test-flow-pair
+test-flow-pair:
+	dv/run_flow_pair.sh $(BUILD)/flowpair dv/tests/flow_pair_tests.txt
 
 # Fifty seeds of the soak test, outside CI
 .PHONY: soak
