@@ -8,6 +8,7 @@ NBEAM_REDUCED?= 2
 
 RTL_F        := rtl/nbf.f
 TX_F         := rtl/nbf_tx.f
+FLOW_F       := rtl/nbf_flow.f
 TB_F         := dv/tb/tb.f
 
 VERILATOR    ?= verilator
@@ -44,7 +45,7 @@ endif
 export NBF_VFLAGS ?= --output-groups 0
 
 # Lint: Verilator -Wall and slang on the product and the reduced build of
-# both blocks
+# every block
 lint:
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top
 	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(RTL_F) --top-module nbf_top \
@@ -56,19 +57,28 @@ lint:
 	  -GNCH=$(NCH_REDUCED)
 	slang -q -f $(TX_F) --top nbf_tx_top
 	slang -q -f $(TX_F) --top nbf_tx_top -G NCH=$(NCH_REDUCED)
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(FLOW_F) --top-module nbf_flow_top
+	$(VERILATOR) $(LINT_FLAGS) rtl/nbf_lint.vlt -f $(FLOW_F) --top-module nbf_flow_top \
+	  -GNBEAM=$(NBEAM_REDUCED)
+	slang -q -f $(FLOW_F) --top nbf_flow_top
+	slang -q -f $(FLOW_F) --top nbf_flow_top -G NBEAM=$(NBEAM_REDUCED)
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	yosys -q -l $(BUILD)/elab/yosys_tx.log -s syn/elab_tx.ys
+	yosys -q -l $(BUILD)/elab/yosys_flow.log -s syn/elab_flow.ys
 
 # Self-checking tests
-test: test-py test-unit test-top faults test-tx tx-faults test-pair
+test: test-py test-unit test-top faults test-tx tx-faults test-pair test-flow flow-faults \
+  test-flow-pair
 
 test-py:
 	python3 dv/tests/check_header.py
 	python3 dv/tests/check_tx_header.py
+	python3 dv/tests/check_flow_header.py
+	python3 dv/py/gen_flow_tables.py --check
 	python3 dv/py/test_companion.py
 
 test-unit:
@@ -86,10 +96,24 @@ test-tx:
 tx-faults:
 	JOBS=$(or $(TX_JOBS),3) dv/run_tx_faults.sh $(BUILD)/tx dv/tests/tx_fault_campaign.txt
 
+# I/Q and color-flow processor against its reference model, both sizes, at most three runs at once
+.PHONY: test-flow flow-faults
+test-flow:
+	JOBS=$(or $(FLOW_JOBS),3) dv/run_flow.sh $(BUILD)/flowtb dv/tests/flow_tests.txt
+
+# Random campaign with invalid, short and long lines, line gaps and output stalls
+flow-faults:
+	JOBS=$(or $(FLOW_JOBS),3) dv/run_flow.sh $(BUILD)/flowtb dv/tests/flow_fault_campaign.txt
+
 # Transmit block driving the receive block's trigger
 .PHONY: test-pair
 test-pair:
 	JOBS=$(or $(PAIR_JOBS),2) dv/run_pair.sh $(BUILD)/pair dv/tests/pair_tests.txt
+
+# Receive block streaming into the I/Q and color-flow processor
+.PHONY: test-flow-pair
+test-flow-pair:
+	dv/run_flow_pair.sh $(BUILD)/flowpair dv/tests/flow_pair_tests.txt
 
 # Fifty seeds of the soak test and the long transmit runs, outside CI
 .PHONY: soak
@@ -104,6 +128,11 @@ accuracy:
 
 delays:
 	python3 dv/py/accuracy.py delays --build $(BUILD)/delays
+
+# I/Q and flow estimates of the I/Q and color-flow processor against double precision
+.PHONY: flow-accuracy
+flow-accuracy:
+	dv/run_flow_accuracy.sh $(BUILD)/flow_accuracy
 
 # SymbiYosys proofs at small sizes, one .sby file each
 .PHONY: formal
@@ -120,11 +149,13 @@ faults:
 coverage:
 	JOBS=$(JOBS) dv/run_coverage.sh $(BUILD)/coverage
 
-# Planted test bugs, every row of dv/mutants/mutants.tsv
+# Planted test bugs, every row of the receive, transmit and flow tables in dv/mutants
 .PHONY: mutants
 mutants:
 	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh; rx=$$?; \
-	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=tx dv/mutants/run.sh && exit $$rx
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=tx dv/mutants/run.sh; tx=$$?; \
+	JOBS=$(JOBS) MUTANT_BUILD=$(BUILD)/mutants MUTANT_BLOCK=flow dv/mutants/run.sh && \
+	  [ $$rx -eq 0 ] && [ $$tx -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
@@ -141,6 +172,12 @@ synth:
 # The transmit beamformer, whole, at NBF_NCH elements
 synth-tx:
 	NBF_BLOCK=tx NBF_NCH=$(NBF_NCH) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
+	  syn/synth.sh
+
+# The I/Q and color-flow processor, whole, at NBF_NBEAM beams
+.PHONY: synth-flow
+synth-flow:
+	NBF_BLOCK=flow NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
 # Layout unit by unit, one unit per run, outside CI
