@@ -351,4 +351,41 @@ module nbf_flow_top
   `NBF_ASSERT(ApplyOnlyPending, apply |-> reg_commit_pending, clk_i, rst_regs_n)
   /* verilator lint_on SYNCASYNCNET */
 
+`ifndef SYNTHESIS
+  // Output lines owed
+  // Every processed I/Q line and every processed last member owes one output
+  // line. None may leave without its input line, none may be lost by the
+  // time the block is idle, and no more can be in flight than the output FIFO
+  // holds end-of-line beats, plus the lines inside the pipeline.
+  localparam int unsigned LinesInFlightMax = FlowOutFifoDepth + 4;
+
+  logic        frm_owes_q;
+  logic        frm_owes;
+  logic        owes_line;
+  logic        line_taken;
+  logic [31:0] lines_owed_q;
+
+  assign frm_owes   = frm_start ? (frm_line.role == RoleIq || frm_line.last) : frm_owes_q;
+  assign owes_line  = frm_eol && frm_owes;
+  assign line_taken = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o[FlowTuserEol];
+
+  always_ff @(posedge clk_i or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
+      frm_owes_q   <= 1'b0;
+      lines_owed_q <= '0;
+    end else begin
+      frm_owes_q   <= frm_owes;
+      lines_owed_q <= lines_owed_q + 32'(owes_line) - 32'(line_taken);
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  `NBF_ASSERT(NoLineWithoutInput, line_taken |-> lines_owed_q != '0 || owes_line, clk_i, rst_regs_n)
+  `NBF_ASSERT(LinesInFlightBounded, lines_owed_q <= LinesInFlightMax, clk_i, rst_regs_n)
+  `NBF_ASSERT(NoLineLostAtIdle,
+              state.idle |-> lines_owed_q == '0 || (lines_owed_q == 1 && line_taken), clk_i,
+              rst_regs_n)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

@@ -119,6 +119,7 @@ class nbf_flow_monitor;
         hold_run = 0;
       end
       if (ideal_on) ideal_step(c, vif.mon.s_tvalid === 1'b1);
+      else ideal.delete();
       if (trace && ideal_on)
         $display(
             "CYC %0d valid %b ready %b ideal %0d",
