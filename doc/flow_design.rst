@@ -231,8 +231,10 @@ Framer
      - ``STATUS.COMMIT_PENDING``
    * - ``apply_o``
      - logic
-     - one-cycle pulse, the register file copies the shadow settings and
-       bank into the committed set at the edge that ends this cycle
+     - one-cycle pulse, combinational from ``commit_pending_i`` and framer
+       flops, because a commit found idle applies in the cycle after its
+       write. The register file copies the shadow settings and bank into the
+       committed set at the edge that ends this cycle
    * - ``fifo_count_i``
      - logic [6:0]
      - output FIFO occupancy in this cycle
@@ -354,8 +356,11 @@ adds ``demod_freq`` after every data beat. The quarter-wave table is a
 constant of 1,025 entries of 15 bits, produced by the table generator in
 ``dv/py`` and kept beside the RTL, never computed by the RTL. One table
 lookup per beat serves all lanes. The product of the spec cannot leave
--32767 to 32767, so the mixer has no saturation flag. Four stages (phase,
-table, multiply, round) give the 4-cycle latency.
+-32767 to 32767, so the mixer has no saturation flag. One multiplier per
+lane serves both products, so the phase runs two beats ahead and the table is
+read between beats (cosine in the cycle after a beat, minus sine after that),
+and a beat only selects registered values. The four stages are select,
+``x * cos``, ``x * -sin`` with the rounding of I, and the rounding of Q.
 
 Decimator
 ---------
@@ -384,9 +389,11 @@ Decimator
      - end of the line, at least 4 cycles after its last output, with
        ``flags.iq_sat`` set when any output of the line saturated
 
-A sample that arrives in cycle ``t`` owns the cycles ``t`` and ``t + 1`` of
-the multiply-add datapath, which does the 16 multiply-adds of every lane in
-them. The eight coefficient reads of a sample are shared by all lanes. The
+A sample that arrives in cycle ``t`` has its eight coefficients read into
+flops in ``t``, its I products formed in ``t + 1`` and its Q products in
+``t + 2``, and they are added in ``t + 2`` and ``t + 3``, so every lane does
+its 16 multiply-adds with eight multipliers and the bank is read only in
+``t``. The eight coefficient reads of a sample are shared by all lanes. The
 tail outputs are the open accumulators, emitted one every 4 cycles without
 zero samples fed in. The bank may change from ``e + 8`` on (see the line
 start rule) and no tail reads it.
@@ -423,9 +430,12 @@ own memory of ``FlowMemMacros`` = 4 ``nbf_sram_1p`` of ``FlowMemDepth`` x
 in place of the one it reads. Each depth is read once and written once per
 member, and samples are at least 4 cycles apart, so the one port has two free
 cycles per depth and beam. One datapath of six multipliers serves the beams
-in turn, beam ``b`` in the cycle after beam ``b - 1``. The order of reads and
-writes inside the 4-cycle slot is the designer's choice, as long as the
-latency holds. The packet's ``iq_sat`` is kept in corr, cleared at a
+in turn, beam ``b`` in the cycle after beam ``b - 1``. Samples are at least
+4 cycles apart but not on a fixed slot, so macro 0 (the sample history) is
+written back 2 cycles after its read, and macros 1 to 3 (``y1``, the sums and
+``SAT``) 6 cycles after it. When the next sample's read falls in that cycle,
+the read goes first and the sums are written one cycle later from the output
+register. The packet's ``iq_sat`` is kept in corr, cleared at a
 ``fresh`` start.
 
 Estimator

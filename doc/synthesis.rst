@@ -855,6 +855,52 @@ syntheses of the whole block. ``make pnr-report`` on the work folders gives:
        period in phase 0 would take the input off that path
      - more than 2 hours
 
+
+Layout after the timing fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file and line control now have the fixes named above. The
+register file decodes the APB address into registers in the setup phase, so
+the access phase writes from flops (commit ``86772a8``), and every queue entry
+of line control compares its ``w0`` with ``swap_w0_q``, a register loaded the
+cycle before from the period (commit ``7082c3c``). Neither has been laid out
+since. The table fetch reader takes ``start_i`` and ``stop_i`` only as the
+select between two sets of counts made without them (commit ``13abafe``, the
+same logic as before by a Yosys equivalence check). The table fetch and the
+interpolator ran with four threads each from the start of one working
+session, beside simulations that kept the machine loaded about threefold.
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   table_fetch    13941      8     915073      0.716      2.837    -0.207    -0.141     0        0  FAIL   13abafe
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Run time
+   * - ``table_fetch``, fourth run
+     - fails on hold. Global routing had no overflow and 0.00 ns of setup
+       slack (an output path into ``remaining_o``, after the start path was
+       fixed), detailed routing went from 7,252 violations to none in five
+       iterations, and the antenna repair routed again to none. At the end
+       122 endpoints miss hold, the data and address inputs of the SRAM
+       macros (worst -0.207 ns at ``A_DIN`` of a boundary macro, library hold
+       time 0.98 ns, data arriving 1.97 ns after the clock edge against 2.18
+       ns required). Hold is repaired with a margin of 0.2 ns up to global
+       routing (79 endpoints, 78 buffers there) and not after detailed
+       routing. A larger hold margin for this unit or a hold repair after
+       detailed routing is the next step
+     - 2 h 37 min
+   * - ``interp``, fourth run
+     - stopped. +0.050 ns of setup after global routing (the -0.009 ns of
+       the third run is gone), but the first iteration of detailed routing
+       was at 20 % after 45 minutes, so it could not have finished in the
+       session and was stopped. It counts as no attempt
+     - stopped after 2 h
+
 Gate-level check
 ----------------
 

@@ -2,9 +2,10 @@
 
 Nagoya-BF is beamformer IP for the probe chip of a wireless handheld
 ultrasound probe, in hand-written SystemVerilog for IHP SG13G2 with one
-96 MHz clock. It holds two blocks, each usable alone: the receive beamformer
-and the transmit beamformer, which drives the pulsers and gives the receive
-beamformer its trigger.
+96 MHz clock. It holds three blocks, each usable alone: the receive
+beamformer, the transmit beamformer, which drives the pulsers and gives the
+receive beamformer its trigger, and the I/Q and color-flow processor, which
+turns beamformed lines into decimated baseband I/Q and color-flow estimates.
 
 ## Receive beamformer
 
@@ -56,8 +57,9 @@ the plan and the accuracy study are in `doc/`.
 The receive beamformer is feature complete, and every target has been
 measured with the make target named in the results below. It is not released,
 because not every unit passes `make pnr` on the RTL as it stands (see Layout
-in the known issues). The product-size synthesis meets 96 MHz and the
-gate-level check passes on that RTL. No known
+in the known issues). The product-size synthesis met 96 MHz and the
+gate-level check passed on commit `a4011f8`, and neither has run since four
+units changed for layout timing (see Measured results). No known
 issue is a hang or a line whose data is wrong without a flag. The one listed
 way to lose end-of-line beats with no gap in the line numbers is a stream
 stall across more than 2^24 - 1 line ends that loses a multiple of 65,536 of
@@ -110,16 +112,79 @@ beamformer.
   or at the next slot boundary), interrupts, a 16-entry error log and eleven
   saturating counters.
 
+## I/Q and color-flow processor
+
+The I/Q and color-flow processor turns beamformed RF lines, such as the
+receive beamformer's output stream, into what the radio link carries. Every
+line is mixed down to baseband and low-pass filtered with decimation by 2, 4
+or 8. A B-mode line leaves as its decimated I/Q samples. A color-flow line is
+one member of an ensemble fired at one position, and from the whole ensemble
+the block gives, per depth of a color window, the lag-one autocorrelation
+estimate (Kasai): the Doppler phase, the log2 of the power and the log2 of the
+lag-one magnitude. It is a block of its own with the top `nbf_flow_top`, the
+file list `rtl/nbf_flow.f`, the specification `doc/flow_interface.rst`, the
+design page `doc/flow_design.rst` and the C header `sw/nbf_flow_regs.h`. It
+shares only the FIFO, the one-port SRAM wrapper and the reset synchronizer
+and retiming flop with the other blocks.
+
+```
+  s_axis ---> framer ---> mixer ---> decimator --+--> I/Q delay (36 cycles) ----------------+--> output FIFO ---> m_axis
+  (RF lines)  (FIFO,      (NCO,      (8D-tap     |                                          |    (64 beats)      (I/Q and
+              roles,      sin/cos    polyphase   +--> autocorrelator --> estimator ---------+                     flow lines)
+              credits)    table)     FIR)             (wall filter,      (range average,
+                 ^                                     R0/R1 in 16        CORDIC, log2)
+                 |                                     512x64 macros)
+  APB4 ---> registers (shadowed frame settings, FIR bank, status, log, counters) ---> irq
+```
+
+### Features
+
+- 1, 2 or 4 beams per input beat (`NBEAM` 4, reduced builds 1 or 2), one
+  input beat every 2 cycles sustained, lines of up to 16,384 samples.
+- Mixer with a 24-bit NCO whose phase starts at 0 on every line, so every
+  member of an ensemble sees the same oscillator phase at each depth, and a
+  quarter-wave table of 1,025 entries addressed by a rounded 12-bit phase.
+- Transposed polyphase low-pass FIR of 8 D taps for D = 2, 4 and 8 from a
+  programmable 64-entry bank, 8 multipliers per beam lane, exact 37-bit sums,
+  rounding and saturation to 16-bit I and Q.
+- Color window of 1 to 512 depths anywhere in the line, ensembles of 2 to 16
+  lines, wall filter of 1 to 3 taps with programmable 3-bit coefficients,
+  R0 and R1 kept per depth and beam in the ensemble memory (16 one-port macros
+  of 512 x 64 at four beams), one shared datapath of six multipliers.
+- Range average of 1, 2, 4 or 8 depths, a 14-iteration CORDIC for the phase of
+  R1 (16 bits, a full turn is 2^16), log2 of R0 and of the magnitude in 8.8,
+  and a power threshold flag. No divider anywhere.
+- Frames of I/Q lines and packets, with the frame position aligned from the
+  input line numbers and `FRAME_ORIGIN` by a sequential remainder unit after a
+  reset or an enable, line gaps that damage every packet they touch, short
+  members that shorten the flow line instead of holding the input, and lost
+  packets counted.
+- Credit-based flow control: the pipeline never stalls, an input beat is taken
+  only when the output FIFO can hold every beat it will cause, and with the
+  output ready the input is held only by the 32-cycle gap at a line start.
+- APB4 register file with shadowed frame settings and FIR bank taken at a
+  commit (at once when idle, otherwise at the next frame start), a legality
+  check that rejects an illegal commit whole, interrupts, the last output
+  line's status, an 8-entry error log and eight saturating counters.
+
+Every unit is in RTL and runs at the top level with its reference model,
+tests, fault campaign, pairing test and mutants in CI, and the I/Q and flow
+accuracy targets are met (see the results below). The block is not released:
+it has no layout, coverage, formal proof or gate-level check yet (see its
+known issues).
+
 ## Repository
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL of both blocks, the file lists `nbf.f` and `nbf_tx.f`, assertion macros, lint waivers |
+| `rtl/` | the RTL of the three blocks, the file lists `nbf.f`, `nbf_tx.f` and `nbf_flow.f`, assertion macros, lint waivers, the generated sine table of the processor's mixer |
 | `dv/tb/` | class-based top-level testbench, reference model, scoreboard, cover points |
 | `dv/unit/` | unit testbenches of the sample memory and the delay generator |
 | `dv/txtb/` | class-based testbench of the transmit beamformer, its cycle model and scoreboard |
 | `dv/pair/` | pairing testbench, the transmit beamformer driving the receive trigger |
-| `dv/py/` | NumPy and SciPy companion: tables, coefficients, bit-exact model, accuracy |
+| `dv/flowtb/` | class-based testbench of the I/Q and color-flow processor, its reference model and scoreboard |
+| `dv/flowpair/` | pairing testbench, the receive beamformer's stream feeding the I/Q and color-flow processor |
+| `dv/py/` | NumPy and SciPy companion: tables, coefficients, bit-exact models of the receive beamformer and the processor, accuracy, the generator of the sine table |
 | `dv/tests/` | test list, fault campaign list, known failures, table and coefficient cases |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `dv/coverage/` | coverage exclusions and cover-point waivers with their reasons, and the checker |
@@ -127,7 +192,7 @@ beamformer.
 | `dv/gls/` | gate-level reset checks of both blocks and SRAM models for the netlist |
 | `doc/` | specification and design documents |
 | `syn/` | OpenROAD flow configuration, constraints, synthesis, layout and timing scripts |
-| `sw/` | register headers of both blocks |
+| `sw/` | register headers of the three blocks |
 
 ## Running
 
@@ -135,14 +200,18 @@ The test command is `make ci`, which `.ci/run` calls after installing ccache
 and the Python packages. It starts `make formal` at once and runs `make lint`
 and `make elab` beside it, and `make test`, `make coverage` and `make mutants`
 one after the other, also beside the proofs.
-Every target covers both blocks. `make test` includes the fault campaigns of
-both blocks (`make faults`, `make tx-faults`), the transmit tests
-(`make test-tx`) and the pairing test of the two blocks (`make test-pair`).
+`make lint`, `make elab`, `make test` and `make mutants` cover the three
+blocks, and `make coverage` and `make formal` the receive and transmit
+beamformers. `make test` includes the fault campaigns (`make faults`,
+`make tx-faults`, `make flow-faults`), the transmit and processor tests
+(`make test-tx`, `make test-flow`) and the pairing tests of the transmit and
+receive beamformers (`make test-pair`) and of the receive beamformer and the
+processor (`make test-flow-pair`).
 Verilator 5, slang, Yosys, SymbiYosys, eqy and Python 3.11 come with the
 machine image and are checked, not installed. The targets outside CI are
-`make accuracy`, `make delays`, `make soak`, `make synth`, `make synth-tx`,
-`make pnr UNIT=<unit>` with `make pnr-report` (the transmit beamformer is the
-unit `tx`), and `make gls`.
+`make accuracy`, `make delays`, `make flow-accuracy`, `make soak`,
+`make synth`, `make synth-tx`, `make synth-flow`, `make pnr UNIT=<unit>` with
+`make pnr-report` (the transmit beamformer is the unit `tx`), and `make gls`.
 
 ## Measured results
 
@@ -169,11 +238,12 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
-| Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, whose RTL is the one on main. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
+| Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,256 cells, every net routed, no DRC violation, setup +1.895 ns (slow) and +2.816 ns (fast), hold +0.356 ns (slow) and +0.140 ns (fast) at 96 MHz, on commit `a4011f8` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), on commit `a4011f8` | `make pnr UNIT=ingest` |
+| Layout, table fetch (16 channels, 2 beams, 8 macros) | fails on hold: 13,941 cells, every net routed, no DRC violation, setup +0.716 ns (slow) and +2.837 ns (fast), hold -0.207 ns (slow) and -0.141 ns (fast) at 122 SRAM macro inputs, on commit `13abafe` | `make pnr UNIT=table_fetch` |
 | Layout, register file (2 channels) | missed, see Layout in the known issues. Best at the end of the flow: 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. On the release RTL (`a4011f8`): -0.011 ns after global routing | `make pnr UNIT=regs` |
 | Layout, delay generator (2 channels, 2 beams) | 3,271 cells, every net routed, no DRC violation, setup +1.693 ns (slow) and +2.581 ns (fast), hold +0.423 ns (slow) and +0.176 ns (fast), on commit `a4011f8` | `make pnr UNIT=delay_gen` |
 | Layout, summation (2 channels, 2 beams) | 7,874 cells, every net routed, no DRC violation, setup +1.605 ns (slow) and +2.771 ns (fast), hold +0.382 ns (slow) and +0.168 ns (fast), on commit `a4011f8` | `make pnr UNIT=sum` |
@@ -182,25 +252,46 @@ of the CI targets come from runs of those targets on the tree as merged.
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
 beam at a bound of 3/16 sample. The accuracy and delay figures were measured
-again on commit `0f8d678`, whose RTL is the release's, with the same figures
+again on commit `0f8d678` with the same figures
 as on `810b5cd`. The synthesis at both sizes, the gate-level check and the
-layouts named in their rows ran on `a4011f8`, which has the same RTL.
+layouts named in their rows ran on `a4011f8`. The register file, line
+control, the table fetch reader and the reset retiming flop changed after it
+(commits `86772a8`, `7082c3c`, `13abafe` and `36256b8`), and neither
+synthesis nor the gate-level check has run on that RTL.
 
 ### Transmit beamformer
 
 | Target | Figure | Make target |
 | --- | --- | --- |
 | Lint and elaboration | Verilator `-Wall` and slang clean at 64 and 16 elements, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
-| Transmit tests | 62 runs, directed and random on fixed seeds at 64 and 16 elements, with random initial state and assertions on, every element compared in every cycle, all pass | `make test-tx` |
+| Transmit tests | 64 runs, directed and random on fixed seeds at 64 and 16 elements, with random initial state and assertions on, every element compared in every cycle, and every register read and `irq_o` compared in its exact cycle (`regs_timing` reads each register in the cycle before and the first cycle of every kind of change), all pass | `make test-tx` |
 | Shortest interval at 64-cycle read latency | 0 `NOT_READY` in 64 slots of 256 cycles (target: every event fires at its interval) | `make test-tx` (`min_interval`) |
 | First level at `FireLatency + delay`, receive trigger at `FireLatency + T0_OFFSET` | exact in every cycle of every test, delays 0 to 8,191 and waveforms up to 32 steps of 63 cycles | `make test-tx` (`longest_delay`, `longest_wave`) |
 | Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
-| Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks | 8 seeds, every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated | `make test-pair` |
+| Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks, a slot skipped for `BUSY`, a `STOP` | 9 runs (8 at 16 elements, one at 64), every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated, every end-of-line beat exact and every line's data bit-exact against the receive beamformer's reference model | `make test-pair` |
 | Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (165 of 165) and 98.9 % of branches (269 of 272) over the 62 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
-| Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` bounded at 20 cycles (one record per slot in order, fire only when allowed, trigger timing, progress), `tx_fetch` bounded at 18 cycles (fetch order, one burst, beat accounting, two entries, ready head), all pass | `make formal` |
+| Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` unbounded by k-induction for any effective frame settings (one record per slot in order, fire only with a good head entry of the slot's own event and never into a clamping array, one trigger per slot with the receive flag, progress), `tx_fetch` unbounded at 2 elements (fetch order, one burst, beat accounting, two entries, ready head), all pass (`tx_seq` 285 s and `tx_fetch` 64 s on a loaded machine) | `make formal` |
+| Frame number wrap at the shortest interval | `frame_wrap` at 16 elements: 65,540 slots of 256 cycles through the 16-bit wrap of the frame number, records and descriptor addresses checked on both sides of it, passes (686 s and 794 s of CPU time in two runs) | `make soak` |
 | Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
 | Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
 | Gate-level check of the 16-element netlist | reset from X in Icarus: every output known and every pulser and trigger output low at all 215 checks, `pready_o` and `m_axi_rready_o` high from the third edge after the release, ID reads 0x4E42_5458. `normal_frame` seed 2 on the netlist in Verilator: 4,285 cycles, 68,432 element checks (2,594 driven), no mismatch. Netlist of commit `d0f0323` (31,476 cells, setup +1.795 ns at the slow corner), 2 min 19 s for the transmit part | `make gls` |
+
+### I/Q and color-flow processor
+
+| Target | Figure | Make target |
+| --- | --- | --- |
+| Lint and elaboration | Verilator `-Wall` and slang clean at 4 and 2 beams, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
+| Top-level tests | 54 runs, directed and random on fixed seeds at 4 and 2 beams, with random initial state and assertions on, every output beat compared bit-exact with the reference model, every register read and `irq_o` compared: B-mode frames at each decimation and beam count, ensembles of 2 and 16 with each wall filter length and range average, windows at the start and end of the line, mixed frames, output stalls, back-to-back, empty and one-beat lines, long lines, invalid members, line gaps, commits while running and while disabled, illegal commits, `ENABLE` cleared mid-line, a reset of the block alone mid-line with an APB access in the first cycle after it, and one test for each review finding F1 to F5, all pass | `make test-flow` |
+| Full rate at four beams | `throughput`: 40 lines, 44,059 input beats at one beat every 2 cycles with the output ready, the input held 0 cycles beyond the 2-cycle rate and the stated line-start cost | `make test-flow` (`throughput`) |
+| Fault campaign: invalid, short and long lines, line gaps, random output stalls | FAULT_FIGURES | `make flow-faults` |
+| I/Q accuracy: PRD against a double-precision demodulator and filter with the same coefficients | full-scale tone 0.0155 %, 0.0151 % and 0.0157 % and echo line 0.0594 %, 0.0581 % and 0.0590 % at D = 2, 4 and 8 (target 0.1 %) | `make flow-accuracy` |
+| Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
+| Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 9 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives, and every output beat matches the model | `make test-flow-pair` |
+| Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (f01, f20), 2 waived with reasons (f05, f18) | `make mutants` |
+| Synthesis, 4 beams | 211,259 cells after fanout repair, 3.31 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.478 ns at the slow corner at 96 MHz, 0 failing endpoints, worst paths in the autocorrelator's wall filter products and the decimator's accumulators at 41 cell levels, 4,839 s for synthesis on a machine loaded about threefold, on commit `4d7eb37`, whose processor RTL is the one on main except the keep attribute of the reset retiming flop (commit `36256b8`), without which the per-unit retiming flops came out merged into one. Hold is -0.458 ns at the fast corner before clock tree synthesis | `make synth-flow` |
+
+The figures of the CI targets are from `.ci/run` on commit `6924700`, and the
+accuracy figures from `make flow-accuracy` on the same commit.
 
 ## Known issues
 
@@ -208,7 +299,7 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Five of the nine units pass `make pnr` on the release RTL (commit `a4011f8`): the stream output, the ingest, the delay generator, the summation and the sample memory. Four miss it, each after at least two attempts, and are listed with their best figures. The register file (third run, on `a4011f8`, 18,808 cells after global routing) had -0.011 ns of setup slack at the slow corner after global routing, on the APB write decode from `paddr_i` into the error log (17 cell levels after the 3.5 ns input budget, with a 0.62 ns hold delay cell on the same endpoint), and detailed routing was down to 57 violations after its fifth iteration and still at 57 after 20 stubborn-tile iterations when this was written. The reset recovery that failed its second run by 0.020 ns now has +1.58 ns behind the retiming flop. Its best figure at the end of the flow is still the -0.425 ns of its first run (APB read path, since registered). Line control (fifth run, on `a4011f8`) has 38,594 cells after synthesis, under the 40,000 of a layout unit, and 42,422 after global routing. Setup was +0.012 ns after clock tree synthesis and -0.014 ns (TNS -0.02 ns) after global routing, from `period_i` into the registered swap tests `swap_ready_q`, hold +0.195 ns, and its detailed routing had 47,842 violations after the first iteration when this was written. Comparing each entry's `w0` with one registered value made from the period in phase 0, instead of with `period_i` minus a constant, would take the input off that path. The interpolator (three runs) met setup after global routing in its first two runs (+0.275 ns) and had -0.009 ns in the third (pins at four tracks), and no run finished detailed routing (30,524 violations after the first iteration of the second). The table fetch (three runs) failed global routing twice and routed globally with no overflow in the third (macros in rows along the top and bottom edges), with -0.205 ns of setup after global routing from `start_i` into its reader, and that run was stopped in the first iteration of detailed routing. The figures and causes are in `doc/synthesis.rst`. |
+| Layout | Five of the nine units pass `make pnr` on the release RTL (commit `a4011f8`): the stream output, the ingest, the delay generator, the summation and the sample memory. The table fetch fails. Its start from line control now only selects between reader counts made without it (commit `13abafe`, proved equivalent to the old reader with a Yosys equivalence check), and its fourth run, on `13abafe`, was the first to reach the end of the flow: 13,941 cells, every net routed, no DRC violation, setup +0.716 ns (slow) and +2.837 ns (fast), but hold -0.207 ns (slow) and -0.141 ns (fast) at 122 endpoints, the data and address inputs of its SRAM macros, whose library hold time is 0.98 ns. Hold is repaired with a margin of 0.2 ns up to global routing, and nothing repairs it after detailed routing, where the clock to the macros arrives later. That run counts as its first attempt. The register file and line control have the RTL fixes for the paths that failed their last runs (commit `86772a8`: the APB address is decoded into registers in the setup phase, so the access phase writes from flops; commit `7082c3c`: every queue entry's swap test compares its `w0` with one register, `swap_w0_q`, made the cycle before, so no path runs from `period_i` into the queue), but neither was laid out again. Their last figures: the register file had -0.011 ns after global routing on that decode and detailed routing stuck at 57 violations, with -0.425 ns from its first run as the best figure at the end of the flow; line control had -0.014 ns after global routing from `period_i` into the swap tests and 47,842 violations after the first iteration of detailed routing. The interpolator had +0.050 ns of setup slack after global routing in a fourth run on the release RTL, but it was stopped at 20 % of the first iteration of detailed routing, 45 minutes in, because it could not have finished in the time left, so it is no attempt and no run of the interpolator has finished detailed routing. The figures and causes are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
@@ -240,3 +331,18 @@ layouts named in their rows ran on `a4011f8`, which has the same RTL.
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
 | APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |
+
+### I/Q and color-flow processor
+
+| Item | Reason |
+| --- | --- |
+| Layout, coverage, proofs and gate-level check | The block has not been through `make pnr`, `make coverage`, `make formal` or `make gls`. Its invariants are concurrent assertions in the RTL, run in every test: the credit rule (`PushWasOwed`, `CreditsCoverFifo`, `OweBounded`), the hazard rule (`NoReadInFlight`, `NoPortCollision`, `StartOnEmptyPipeline`), no overflow of the output FIFO or the I/Q delay (`NoFifoOverflow`, `NoQueueOverflow`) the fixed unit latencies, and at the top that no output line leaves without its processed input line or packet, none is lost by the time the block is idle and no more are in flight than the output FIFO can hold (`NoLineWithoutInput`, `NoLineLostAtIdle`, `LinesInFlightBounded`). The order of the output lines is checked by the scoreboard, not by an assertion. |
+| Input hold with lines faster than the receive beamformer's | At four beams and D = 2, short I/Q lines sent at one beat per cycle right behind a flow line (`f4_order` seed 41) are held 2,204 cycles in all, against 1,580 for an ideal 8-beat input FIFO taking one beat every 2 cycles, because the beats owed for the 36-cycle I/Q delay and the line tails fill the credit count. With the receive beamformer's timing (`throughput`) and at 1 or 2 beams the input is held exactly as the ideal FIFO is. The specification does not state a bound for this case. |
+| I/Q accuracy margin | On the echo line about 0.055 % of the 0.059 % PRD comes from rounding the output to 16 bits and about 0.015 % from the 12-bit phase of the sine table, so an echo line about 4.5 dB quieter (baseband RMS below about 440 LSB) would miss 0.1 %. The target is met on the scenario of `make flow-accuracy` only. |
+| Power floor of the flow target | The target's power floor (2^-20 of full scale) is taken as the mean \|y\|^2 per term of R0, averaged over the range average, relative to 2^30, the power of a complex sample of magnitude 2^15. |
+| Mutant kill of f16 | f16 (the CORDIC's pre-rotation taken at a real part of 0 as well) differs only where the real part of R1 is exactly 0 after normalization, and `flow_ensembles` kills it only because one of its random settings happens to give that case. A directed test with a Doppler shift of exactly a quarter turn per line would kill it on purpose and is not written yet. |
+| Mutants waived | f05 (the estimator copies its line descriptor one cycle late outside a start) and f18 (the wall coefficient at index `WALL_TAPS` reaches the filter) are equivalent only through facts that hold across units (the descriptor is read only while sums of a last member arrive; the register file commits unused wall coefficients as zero), which eqy cannot see at a unit boundary, so they are waived, not proved. |
+| Pairing test scope | The pairing test never sees a gap in the receive line numbers or a line over 16,384 samples, and it has no `ENABLE` change, commit or reset in mid-stream. Output stalls make the receive beamformer truncate lines, which the test accepts because the receive specification requires it. |
+| One-cycle meetings | The meetings of the specification (a commit waiting for the frame start, `ENABLE` set or cleared in the cycle an end-of-line beat is taken) are driven by the tests only as the testbench can place them from the ports, because the cycle in which the block takes a line's first beat is inside the block. |
+| Line start cost | The framer passes the first beat of a line no earlier than 32 cycles after the previous end-of-line beat. The receive beamformer's stream never waits for it, but a run of empty lines (end-of-line beats only) is taken at one line per 32 cycles. |
+| Memory limit of the flow | The sine table (1,025 x 15 bits, read as a ROM by synthesis) and the 64-beat output FIFO (64 x 66 flops) exceed the layout flow's 4,096-bit limit for inferred memories, so `syn/config.mk` raises it for this block alone. The ensemble memory is in SRAM macros. |
