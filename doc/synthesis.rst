@@ -867,8 +867,8 @@ cycle before from the period (commit ``7082c3c``). Neither has been laid out
 since. The table fetch reader takes ``start_i`` and ``stop_i`` only as the
 select between two sets of counts made without them (commit ``13abafe``, the
 same logic as before by a Yosys equivalence check). The table fetch and the
-interpolator ran with four threads each from the start of one working
-session, beside simulations that kept the machine loaded about threefold.
+interpolator ran side by side with four threads each,
+beside simulations that kept the machine loaded about threefold.
 
 .. code-block:: text
 
@@ -898,7 +898,7 @@ session, beside simulations that kept the machine loaded about threefold.
      - stopped. +0.050 ns of setup after global routing (the -0.009 ns of
        the third run is gone), but the first iteration of detailed routing
        was at 20 % after 45 minutes, so it could not have finished in the
-       session and was stopped. It counts as no attempt
+       time available and was stopped. It counts as no attempt
      - stopped after 2 h
 
 Gate-level check
