@@ -29,6 +29,8 @@ run_one() {
     case $a in
       cfg=*) cfg=${a#cfg=} ;;
       +PLANT) plant=1; args+=("$a") ;;
+      +STIM=/*) args+=("$a") ;;
+      +STIM=*) args+=("+STIM=$PWD/${a#+STIM=}") ;;
       *) args+=("$a") ;;
     esac
   done
