@@ -283,7 +283,7 @@ synthesis nor the gate-level check has run on that RTL.
 | Lint and elaboration | Verilator `-Wall` and slang clean at 4 and 2 beams, no latch, loop, undriven or multiply driven net | `make lint`, `make elab` |
 | Top-level tests | 54 runs, directed and random on fixed seeds at 4 and 2 beams, with random initial state and assertions on, every output beat compared bit-exact with the reference model, every register read and `irq_o` compared: B-mode frames at each decimation and beam count, ensembles of 2 and 16 with each wall filter length and range average, windows at the start and end of the line, mixed frames, output stalls, back-to-back, empty and one-beat lines, long lines, invalid members, line gaps, commits while running and while disabled, illegal commits, `ENABLE` cleared mid-line, a reset of the block alone mid-line with an APB access in the first cycle after it, and one test for each review finding F1 to F5, all pass | `make test-flow` |
 | Full rate at four beams | `throughput`: 40 lines, 44,059 input beats at one beat every 2 cycles with the output ready, the input held 0 cycles beyond the 2-cycle rate and the stated line-start cost | `make test-flow` (`throughput`) |
-| Fault campaign: invalid, short and long lines, line gaps, random output stalls | FAULT_FIGURES | `make flow-faults` |
+| Fault campaign: invalid, short and long lines, line gaps, random output stalls | 4 fixed seeds at 4 and 2 beams, 1,101 output lines: 417 made damaged by a fault, all flagged, 653 with no flag, all bit-exact, the other 31 flagged although no fault was aimed at them, every beat of every line matching the model (0 mismatches), 0 hangs, 0 beats dropped. A fifth run with a planted expectation fails with exactly one mismatch, as it should | `make flow-faults` |
 | I/Q accuracy: PRD against a double-precision demodulator and filter with the same coefficients | full-scale tone 0.0155 %, 0.0151 % and 0.0157 % and echo line 0.0594 %, 0.0581 % and 0.0590 % at D = 2, 4 and 8 (target 0.1 %) | `make flow-accuracy` |
 | Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
 | Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 9 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives, and every output beat matches the model | `make test-flow-pair` |
