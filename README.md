@@ -233,7 +233,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of the receive RTL | 99.5 % of lines (384 of 386) and 99.0 % of branches (693 of 700) over the 103 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 14 of 15 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order (at product size, split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before), the line queue bound and the time from a trigger or retirement to its record at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`: at most 4 entries, every record within 16 periods), sample memory writes and reads (bounded at 80 cycles). `line_queue`, the same bound (30) and record time at product size, has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
-| Mutants, all 32 rows | 28 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed | `make mutants` |
+| Mutants, all 33 rows | 29 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed. m10 left when the register file's write decode moved into registers made in the setup phase and its line was gone, and a fourth draw (seed `nara`) added m35 and m36, both killed when run alone (`dv/mutants/run.sh m35 m36`); the other rows' verdicts are those of the last full run, before that change | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
