@@ -328,6 +328,7 @@ accuracy figures from `make flow-accuracy` on the same commit.
 | Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
 | Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in one of its nine runs. |
+| Mutant t10 | Its old text (`if (log_held) begin`) appears twice in `nbf_tx_regs.sv`. The lines added for the reset retiming flop moved the drawn `ERRLOG_POP` line, and the runner, which takes the nearest line with the same text, now mutates the `ERRLOG_HEAD` copy instead. That mutant is killed too (by the assertion `EmptyLogReadsZero`), but it is no longer the drawn one. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
 | APB read data | As in the receive block, `prdata_o` and `pslverr_o` are gated by `psel_i`, `penable_i` and `pwrite_i`, the only paths from an input straight to an output. |
