@@ -63,6 +63,14 @@ export VERILOG_DEFINES      = -D NBF_SRAM_MACRO
 export SYNTH_HDL_FRONTEND   = slang
 export SDC_FILE             = $(NBF_ROOT)/syn/constraint.sdc
 
+# Block tops take the port budgets of a block, and a unit laid out alone those
+# of a unit (see syn/constraint.sdc). The transmit beamformer is laid out whole.
+ifneq ($(filter-out tx,$(NBF_UNIT)),)
+export NBF_SDC_SCOPE = unit
+else
+export NBF_SDC_SCOPE = block
+endif
+
 # Synthesis
 # With abc inside the generic synth script, adders come out as slow ripple
 # chains. The flow maps them to Kogge-Stone carry logic and runs its own
@@ -95,6 +103,11 @@ else ifeq ($(NBF_UNIT),table_fetch)
 # At the platform's density the cells crowd the macro pins, and global routing
 # overflowed on Metal2 and Metal3 there at 17 % average use
 export PLACE_DENSITY = 0.40
+# After detailed routing the clock reaches the macros later than global
+# routing estimated, and 122 macro data and address pins missed hold by up to
+# 0.21 ns with the default margin, which nothing repairs after routing. The
+# margin of this unit covers that shift.
+export HOLD_SLACK_MARGIN = 0.5
 # At 0.40 placement still reached a weighted congestion of 1.77 next to the
 # macros, which the automatic macro placer had put inside the core with pins
 # on their lower edges only (all on Metal2). syn/tf_macros.tcl puts

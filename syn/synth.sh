@@ -116,7 +116,8 @@ mkdir -p "$reports"
 slow_libs=$(flow_var SLOW_LIB_FILES)
 fast_libs=$(flow_var FAST_LIB_FILES)
 
-NBF_SYN_RESULTS=$joined \
+NBF_SDC_SCOPE=block \
+  NBF_SYN_RESULTS=$joined \
   NBF_SYN_SUMMARY=$summary \
   NBF_SYN_CONFIG="$top $([[ $block == flow ]] && echo "NBEAM=$nbeam" || echo "NCH=$nch${nbeam_label}")" \
   NBF_SYN_SECONDS=$synth_seconds \
