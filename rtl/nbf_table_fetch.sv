@@ -250,9 +250,10 @@ module nbf_table_fetch
   assign reject = live && word_valid && word_bad;
   assign crc_pass = live && word_valid && word_last && !word_bad;
 
-  // The last code entry may still be on its way to the memories when the CRC
-  // word passes, so good waits for the buffer writes to finish.
-  assign finish = live && crc_ok_q && !writes_pending;
+  // Good does not wait for the buffer writes. The last code entry leaves the
+  // buffer pipeline two cycles after good, and line control activates a good
+  // table three cycles after good at the earliest (result, swap, activation).
+  assign finish = live && crc_ok_q;
 
   assign header_ok = live && word_valid && word_header && !word_bad;
   assign kill = start_i || cancel_i || reject;
@@ -365,6 +366,9 @@ module nbf_table_fetch
   `NBF_ASSERT(LaneWriteAfterHeader, lp_wr_o |-> busy_q && hdr_seen_q)
   `NBF_ASSERT(ResultTagOfFetch, result_valid_o |-> result_o.tag == tag_q)
   `NBF_ASSERT(GoodLeavesNoBeats, finish |-> reader_idle)
+  `NBF_ASSERT(GoodWritesEnd, finish |-> ##3 !writes_pending)
+  `NBF_ASSERT(CancelDropsGood, cancel_i |=> !good_q)
+  `NBF_COVER(GoodCancelled, cancel_i && good_q)
   `NBF_ASSERT_KNOWN(StateKnown, {busy_q, good_q, draining})
 
 endmodule

@@ -356,6 +356,6 @@ module nbf_tf_buffers
   end
 
   `NBF_ASSERT(EntrySpacing, !(code2_valid_q && code3_low_q))
-  `NBF_ASSERT(NoActivateWhileWriting, activate_i |-> !busy_o)
+  `NBF_ASSERT(NoActivateWhileWriting, activate_i |-> !(busy_o || code_valid_i || bnd_valid_i))
 
 endmodule
