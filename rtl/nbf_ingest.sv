@@ -1,8 +1,10 @@
-// ADC ingest. After enable we count the valids of the enabled channels in even
-// and odd cycles for 16 cycles and lock phase 0 to the busier parity. Once
-// locked, every sample period checks each channel's alignment, saturation and
-// stuck run, hands the written sample on in the next phase 0 and keeps the age
-// of the latest event of each kind plus the health mask sampled at each swap.
+// ADC ingest. When ENABLE is set we count the valids of the enabled channels in
+// even and odd cycles for 16 cycles and lock phase 0 to the busier parity. The
+// lock is kept while ENABLE is set or the block still has work in flight, and
+// only a new ENABLE starts a new window. Once locked, every sample period checks
+// each channel's alignment, saturation and stuck run, hands the written sample
+// on in the next phase 0 and keeps the age of the latest event of each kind plus
+// the health mask sampled at each swap.
 module nbf_ingest
   import nbf_pkg::*;
 #(
@@ -11,6 +13,7 @@ module nbf_ingest
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   enable_i,
+    input  logic                   hold_i,
     input  logic [   NCH*AdcW-1:0] adc_data_i,
     input  logic [        NCH-1:0] adc_valid_i,
     input  logic [        NCH-1:0] ch_enable_i,
@@ -70,6 +73,9 @@ module nbf_ingest
   logic                                                   capture;
 
   // Phase lock
+  logic                                                   enable_q;
+  logic                                                   lock_start;
+  logic                                                   lock_keep;
   lock_state_e                                            lock_state_q;
   lock_state_e                                            lock_state_d;
   logic        [            WindowW-1:0]                  window_q;
@@ -195,32 +201,40 @@ module nbf_ingest
   end
 
   // Lock state
+  // A window starts only in the first cycle of ENABLE and needs ENABLE to the
+  // end. hold_i keeps a lock that exists but never starts or finishes one, so
+  // lines, beats or a table fetch left over from a clear cannot lock the
+  // ingest without the write.
   // A tie goes to the even cycles. The lock waits in LockDecide until the
   // next cycle has the winning parity, so that cycle is phase 0.
-  assign odd_wins = odd_sum_q > even_sum_q;
-  assign lock_now = (lock_state_q == LockDecide) && enable_i && (parity_q != odd_wins);
+  assign lock_start = enable_i && !enable_q;
+  assign lock_keep  = enable_i || hold_i;
+  assign odd_wins   = odd_sum_q > even_sum_q;
+  assign lock_now   = (lock_state_q == LockDecide) && enable_i && (parity_q != odd_wins);
 
   always_comb begin
     lock_state_d = lock_state_q;
     unique case (lock_state_q)
-      LockIdle:   lock_state_d = LockCount;
+      LockIdle:   if (lock_start) lock_state_d = LockCount;
       LockCount:  if (window_q == WindowW'(LockCycles - 1)) lock_state_d = LockSettle;
       LockSettle: lock_state_d = LockDecide;
       LockDecide: if (lock_now) lock_state_d = LockHeld;
       LockHeld:   lock_state_d = LockHeld;
       default:    lock_state_d = LockIdle;
     endcase
-    if (!enable_i) begin
+    if ((lock_state_q == LockHeld) ? !lock_keep : !enable_i) begin
       lock_state_d = LockIdle;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
+      enable_q     <= 1'b0;
       lock_state_q <= LockIdle;
       window_q     <= '0;
       parity_q     <= 1'b0;
     end else begin
+      enable_q     <= enable_i;
       lock_state_q <= lock_state_d;
       window_q     <= (lock_state_q == LockCount) ? window_q + 1'b1 : '0;
       parity_q     <= !parity_q;
@@ -242,7 +256,7 @@ module nbf_ingest
       end else begin
         phase_q <= !phase_q;
       end
-      if (!enable_i || !locked_q) begin
+      if (!lock_keep || !locked_q) begin
         period_q <= '0;
       end else if (phase_q) begin
         period_q <= period_q + 1'b1;
@@ -250,7 +264,7 @@ module nbf_ingest
     end
   end
 
-  assign sample_tick = locked_q && phase_q && enable_i;
+  assign sample_tick = locked_q && phase_q && lock_keep;
 
   // Stuck limit
   // We compare the old run with STUCK_RUN - 1 so the increment and the compare
@@ -422,6 +436,21 @@ module nbf_ingest
   `NBF_ASSERT(PeriodHolds, locked_q && phase_q |-> period_q == $past(period_q))
   `NBF_ASSERT(PeriodZeroUnlocked, !locked_q |-> period_q == '0)
   `NBF_ASSERT(SampleIndex, smp_valid_q |-> smp_idx_q + 1'b1 == period_q)
+  // Phase lock
+  // verilog_format: off
+  `NBF_ASSERT(WindowFromEnableWrite,
+              lock_state_q != LockIdle && $past(lock_state_q == LockIdle)
+              |-> $past(enable_i) && !$past(enable_i, 2))
+  `NBF_ASSERT(WindowNeedsEnable,
+              lock_state_q != LockIdle && lock_state_q != LockHeld |-> $past(enable_i))
+  `NBF_ASSERT(LockNeedsEnable,
+              lock_state_q == LockHeld && $past(lock_state_q != LockHeld) |-> $past(enable_i))
+  `NBF_ASSERT(HoldOnlyKeeps,
+              lock_state_q == LockHeld && $past(lock_state_q == LockHeld)
+              |-> $past(enable_i || hold_i))
+  // verilog_format: on
+  `NBF_ASSERT(ReleaseWhenIdle, locked_q && !enable_i && !hold_i |=> !locked_q)
+  `NBF_ASSERT(LockedMatchesState, locked_q == (lock_state_q == LockHeld))
   `NBF_ASSERT(SumsBounded,
               even_sum_q <= SumW'(NCH * LockCycles / 2) && odd_sum_q <= SumW'(NCH * LockCycles / 2))
   `NBF_ASSERT_KNOWN(SampleValidKnown, smp_valid_q)

@@ -60,6 +60,8 @@ module nbf_top
   localparam int unsigned NL = NCH * NBEAM;
   localparam int unsigned NENG = NBEAM / 2;
 
+  `include "nbf_assert.svh"
+
   // Reset
   logic rst_n;
 
@@ -89,7 +91,7 @@ module nbf_top
   logic [NCH-1:0]               mask_sat;
   logic [NCH-1:0]               mask_stuck;
   logic [NCH-1:0]               mask_mis;
-  logic                         ingest_enable;
+  logic                         block_busy;
 
   // Line control
   line_timing_t                 lt;
@@ -170,14 +172,15 @@ module nbf_top
     .rst_no(rst_n)
   );
 
-  assign ingest_enable = reg_enable | line_busy | so_busy;
+  assign block_busy = line_busy | so_busy;
 
   nbf_ingest #(
     .NCH(NCH)
   ) u_ingest (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
-    .enable_i    (ingest_enable),
+    .enable_i    (reg_enable),
+    .hold_i      (block_busy),
     .adc_data_i  (adc_data_i),
     .adc_valid_i (adc_valid_i),
     .ch_enable_i (reg_ch_enable[NCH-1:0]),
@@ -436,7 +439,7 @@ module nbf_top
     .activate_i      (tf_activate),
     .locked_i        (locked),
     .frame_active_i  (frame_active),
-    .busy_i          (line_busy | so_busy),
+    .busy_i          (block_busy),
     .fetch_busy_i    (tf_busy),
     .fetch_state_i   (tf_state),
     .next_line_i     (next_line),
@@ -448,5 +451,11 @@ module nbf_top
     .eol_fire_i      (eol_fire),
     .eol_word_i      (m_axis_tdata_o)
   );
+
+  // Phase lock
+  // Only the write that sets ENABLE starts a lock, and the work left after a
+  // clear only keeps one.
+  `NBF_ASSERT(NoLockWithoutEnable, !locked && !reg_enable |=> !locked, clk_i, rst_n)
+  `NBF_ASSERT(LockKeptWhileBusy, locked && (reg_enable || block_busy) |=> locked, clk_i, rst_n)
 
 endmodule
