@@ -79,7 +79,8 @@ Clearing ``CTRL.ENABLE`` stops the counting of triggers and the watchdog at
 once. The ingest stays locked until every line in flight has ended, every
 beat has left the block and a running table fetch has ended (also one for a
 line not yet triggered), and then unlocks. Setting ``ENABLE`` again starts a
-new phase lock. The frame stays active across the clear, so after the new lock
+new phase lock. A write that sets ``ENABLE`` while the ingest is still locked
+keeps that lock. The frame stays active across the clear, so after the new lock
 its next trigger takes the next table of the frame. The watchdog count starts
 again from zero at the new lock, and a trigger before the clear no longer
 holds back a retirement after it.
@@ -89,13 +90,14 @@ with its valid high for one cycle every other cycle. After ``CTRL.ENABLE`` is
 set, the ingest watches the valids of the software-enabled channels for 8
 sample periods (16 cycles). It counts the valids seen in even cycles and in
 odd cycles of that window and locks the sample phase to the parity with more
-valids (even on a tie). The cycle of that parity is phase 0 of every sample
-period and the next cycle is phase 1. A write to ``CTRL.ENABLE`` takes effect
+valids (on a tie, such as when no channel is enabled, either parity may be
+chosen). The cycle of that parity is phase 0 of every sample period and the
+next cycle is phase 1. A write to ``CTRL.ENABLE`` takes effect
 in the cycle after its access phase. When the write that sets ``ENABLE``
 finds the ingest unlocked and has its access phase in cycle A, the window is
-cycles A+2 to A+17 and the decision takes the next two cycles. The first
-locked phase 0 is the first cycle from A+20 on with the chosen parity, which
-is A+20 when the valids come in the parity of cycle A and A+21 otherwise.
+cycles A+1 to A+16 and the decision takes the next two cycles. The first
+locked phase 0 is the first cycle from A+19 on with the chosen parity, which
+is A+20 when the valids come in the parity of cycle A and A+19 otherwise.
 ``STATUS.LOCKED`` is then set and stays set until the block is disabled. A
 channel whose valid later arrives in phase 1 is a misaligned channel. It
 cannot move the phase, so one faulty channel never excludes the healthy ones.
@@ -146,9 +148,10 @@ The ingest checks each channel in every sample period:
      - stuck
 
 The stuck run of a channel counts consecutive written samples equal to the one
-before. It restarts at zero on any change of value, on a misaligned sample and
-on any saturated sample, so a channel clipped at the skin line is never taken
-for a dead element. A channel is stuck in every sample period in which its run
+before. The first sample written after a lock is compared with 0. It restarts
+at zero on any change of value, on a misaligned sample and on any saturated
+sample, so a channel clipped at the skin line is never taken for a dead
+element. A channel is stuck in every sample period in which its run
 is at least ``STUCK_RUN`` (the register value, 0 disables the check). Channels
 disabled in ``CH_ENABLE`` are written and checked like the others.
 
@@ -264,7 +267,12 @@ When no line is waiting, it goes out in the second period after the trigger
 that made it empty or after the retirement. Because ``L`` is at most
 ``MAX_LEN``, every trigger and every retirement has its record out of line
 control within ``LAG + MAX_LEN + 3`` = 16,891 sample periods (33,782 cycles).
-The record then passes the datapath behind the line's data beats.
+The record then passes the datapath behind the line's data beats. With the
+output FIFO empty and ``m_axis_tready_i`` high, the data beat of output ``n``
+is taken 20 cycles after the first cycle of its compute period (``w0 + n +
+LAG``), and an end-of-line beat 21 cycles after the first cycle of the period
+in which its record leaves line control. At 16 channels and 2 beams these are
+19 and 20 cycles.
 
 Delays
 ~~~~~~
@@ -376,7 +384,9 @@ Table fetch
 One table is pending at a time. It belongs to the oldest line that has not
 swapped and has not had its table given up. Its fetch starts when the previous
 pending table is activated at its swap, rejected, cancelled or discarded, or
-when its line is retired. The fetch reads the table with AXI4 INCR bursts of
+when its line is retired. Its first burst is requested 6 to 8 cycles after
+that event, or later while four bursts of an earlier fetch are outstanding.
+The fetch reads the table with AXI4 INCR bursts of
 64-bit beats, with up to four bursts outstanding. A burst ends at the next
 512-byte boundary or at the last word requested so far, so it is at most 64
 beats. Until the header word has passed its checks, the fetch requests only
@@ -409,8 +419,11 @@ cancelled
   header has arrived, flag ``TABLE_NOT_READY`` at the swap),
 - by a commit or stop while its line is untriggered, or by retirement.
 
-A cancelled fetch issues no further bursts. Its outstanding beats are
-discarded as they arrive and the next fetch issues its bursts at once. A swap
+A rejected or cancelled fetch, or one whose line gives its table up, may still
+issue a burst requested up to 3 cycles after the failing beat, or up to 4
+cycles after the give-up, and then issues no further bursts. Its outstanding
+beats are discarded as they arrive, and the next fetch issues its bursts as
+soon as fewer than four are outstanding. A swap
 only ever acts on its own line's table, so a line that swaps invalid never
 touches a later line's fetch.
 
@@ -432,12 +445,13 @@ A table is rejected at once, with its line marked, on any of these:
        ``TAU_MAX``, a start sample exceeds 16383, or a used code is 3
      - ``TABLE_FORMAT``
 
-The checks are made on the words as they arrive, and a table is rejected at
-the first beat that fails one. The line gets the flags of that beat (an error
-response and a field error on the same beat give both). The fetch then stops
-like a cancelled one, so later checks are not reported. A CRC mismatch can
-only be found at the last word. A table that is rejected frees its buffer,
-and the next table's fetch starts at once.
+Reserved bits of the header, parameter and boundary words and unused boundary
+fields are not checked. The checks are made on the words as they arrive, and a
+table is rejected at the first beat that fails one. The line gets the flags of
+that beat (an error response and a field error on the same beat give both).
+The fetch then stops like a cancelled one, so later checks are not reported. A
+CRC mismatch can only be found at the last word. A table that is rejected
+frees its buffer, and the next table's fetch starts at once.
 
 The fetch can run up to four lines ahead of the triggers. When the tables of
 four untriggered lines have all been rejected, the next fetch waits until a
@@ -672,9 +686,9 @@ with any flag is damaged. A line with no flag is bit-exact to the rules above.
 ``TX_SKIPPED`` is bit-exact too. Bits 15:14 of the flags are 0.
 The window of a line runs from write index ``w0`` to the write index in which
 its last output is computed (``w0 + L' - 1 + LAG``). An invalid line's window
-ends at its swap, and an empty or retired line has none. ``CHANNEL_SAT`` and
-``CHANNEL_FAULT`` count events on channels of the line's aperture within its
-window.
+ends with its swap period (``w0 + LAG - GAP``), and an empty or retired line
+has none. ``CHANNEL_SAT`` and ``CHANNEL_FAULT`` count events on channels of
+the line's aperture within its window.
 
 Watchdog
 --------
@@ -683,7 +697,9 @@ While a frame is active, the watchdog counts sample periods since the last
 trigger, commit or retirement. When it reaches ``WATCHDOG`` (0 disables it),
 the pending line is retired: it takes the next line number and table index,
 its table is discarded, it gets ``MISSING_TRIGGER`` and its end-of-line beat,
-and the next table's fetch starts.
+and the next table's fetch starts. A ``WATCHDOG`` written below the count
+already reached retires the pending line in the next period that allows a
+retirement.
 
 A line whose table was rejected by the time of its retirement also keeps that
 table's flags (``TABLE_CRC``, ``TABLE_AXI``, ``TABLE_FORMAT``). A table that is
@@ -905,7 +921,7 @@ completes, which is the setup phase out of reset.
        ``LAST_EXCL_LO/HI``
      - RO
      - 0
-     - channel masks of the last line whose window closed
+     - channel masks over all channels of the last line whose window closed
    * - 0x080
      - ``ERRLOG_POP``
      - RO, read pops
@@ -940,11 +956,16 @@ completes, which is the setup phase out of reset.
      - identity
      - 13:0 coefficient ``h[phase][tap]`` at offset ``0x100 + 4*(4*phase+tap)``
 
+``STATUS.BUSY`` falls no later than 64 cycles after the last end-of-line beat
+has left the block, once no table fetch runs.
+
 Shadow registers are copied at the points given in the frames section and for
-``COEF`` at the first swap after ``COEF_COMMIT``. Reading a shadow register
-returns the shadow value. A ``COEF_COMMIT`` write that lands in the cycle of a
-swap's coefficient switch does not take part in it. That swap keeps the bank
-of any earlier commit, and the new commit stays pending for the next swap.
+``COEF`` at the first swap of a valid line after ``COEF_COMMIT``. Reading a
+shadow register returns the shadow value. The coefficient switch of a swap is
+in phase 0 of the sample period after the swap period. A ``COEF_COMMIT`` whose
+access phase is in that cycle or later waits for the next swap, and the swap it
+missed keeps the bank of any earlier commit. ``OUT_SHIFT`` and ``CH_ENABLE``
+are taken in the same cycle.
 
 The register file registers every end-of-line beat at its handshake on the
 stream port and acts on it in the next cycle (its event cycle). Counters, log,

@@ -228,7 +228,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
-| Largest tables at a trigger period of 2,600 with one early trigger | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
+| Largest tables at a trigger period of 2,600 with one early trigger 1,500 periods into a line, the period restarting there | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
 | Coverage of the receive RTL | 99.5 % of lines (384 of 386) and 99.0 % of branches (693 of 700) over the 103 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
