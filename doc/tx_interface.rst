@@ -83,11 +83,13 @@ Ports
    * - ``sync_i``
      - in
      - 1
-     - external sync, asynchronous, rising edge
+     - external sync, asynchronous, rising edge, high and low for at least two
+       ``clk_i`` cycles each
    * - ``inhibit_i``
      - in
      - 1
-     - inhibit from the supply or thermal supervisor, asynchronous, level
+     - inhibit from the supply or thermal supervisor, asynchronous, level, high
+       and low for at least two ``clk_i`` cycles each
    * - ``irq_o``
      - out
      - 1
@@ -326,6 +328,8 @@ without a record, and fetches event 0 of the new frame.
 
 A frame plays events 0 to ``FRAME_EVENTS - 1`` and then repeats from event 0.
 It plays ``FRAME_REPEAT`` times, or until stopped when ``FRAME_REPEAT`` is 0.
+A frame that has played its last slot ends in the cycle in which its next slot
+would be due, and a committed frame starts there.
 Frame numbers count from 0 at the start of the frame and wrap at 16 bits.
 
 Slot timing
@@ -353,6 +357,11 @@ none, the slot begins in cycle ``d + SYNC_TIMEOUT`` with the ``SYNC_MISSING``
 flag. An edge that would allow a cycle after ``S(k)`` and before
 ``due(k + 1)`` is early. It is ignored and counted in ``CNT_SYNC_EARLY``. An
 edge that allows the cycle of a ``SYNC_MISSING`` slot start is early too.
+An edge is judged before a ``CTRL`` write that acts in the same cycle, so an
+edge that allows the cycle in which ``ABORT`` or clearing ``ENABLE`` ends the
+frame is early, and so is one that allows the timeout cycle of a waiting slot
+in which such a write acts. With ``ALIGN``, an edge that allows ``d +
+SYNC_TIMEOUT`` or ``d + SYNC_TIMEOUT + 1`` of a slot that times out is early.
 Edges while a frame waits for its first slot to become due are ignored without
 a count, and so are all edges in internal mode.
 
@@ -429,8 +438,10 @@ waits for its sync, ends the frame in the cycle it acts. ``CTRL.ABORT`` and clea
 pending commit, whose settings stay in the committed set. From the stop or the abort on, no
 further descriptor is fetched, a running fetch is drained and the buffered
 descriptors are discarded without a record. An inhibit does not end the frame,
-and its slots go on, skipped. An abort applied after the frame has ended adds
-no flag to the frame's last record.
+and its slots go on, skipped. The abort of ``CTRL.ABORT`` or of clearing
+``ENABLE`` gives the slot in flight ``ABORTED`` when ``w + 3 <= E(k)``,
+although the frame ended in ``w + 1``. An inhibit abort applied after the cycle
+in which the frame ended adds no flag to the frame's last record.
 
 Meetings in one cycle
 ---------------------
@@ -457,6 +468,9 @@ given above. Where such an action falls in the cycle of a slot start:
    * - ``inhibit_i`` rising in ``S(k) - 1``
      - the event fires, the abort is applied from ``S(k) + 3`` before any
        element drives, and the slot gets ``ABORTED`` and ``INHIBITED``
+   * - ``inhibit_i`` rising in ``S(k) - 4`` and low in ``S(k) - 2``
+     - the event fires, the abort is applied from ``S(k)`` before any element
+       drives, and the slot gets ``ABORTED`` and ``INHIBITED``
    * - descriptor's ``rlast`` in ``S(k) - 2``
      - ready, the event can fire
    * - descriptor's ``rlast`` in ``S(k) - 1``
