@@ -846,8 +846,8 @@ their byte lane is written. Unused bits read 0.
      - ``CURRENT``
      - RO
      - 0
-     - 12:0 position of the next line; 31:16 number of the last end-of-line
-       beat taken from the input
+     - 12:0 position of the next line, 0 while the block is not running; 31:16
+       number of the last end-of-line beat taken from the input
    * - 0x080
      - ``ERRLOG_HEAD``
      - RO
