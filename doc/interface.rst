@@ -78,12 +78,13 @@ issued before the reset is never accepted after it.
 Clearing ``CTRL.ENABLE`` stops the counting of triggers and the watchdog at
 once. The ingest stays locked until every line in flight has ended, every
 beat has left the block and a running table fetch has ended (also one for a
-line not yet triggered), and then unlocks. Setting ``ENABLE`` again starts a
-new phase lock. A write that sets ``ENABLE`` while the ingest is still locked
-keeps that lock. The frame stays active across the clear, so after the new lock
-its next trigger takes the next table of the frame. The watchdog count starts
-again from zero at the new lock, and a trigger before the clear no longer
-holds back a retirement after it.
+line not yet triggered), and then unlocks. Setting ``ENABLE`` again after
+that starts a new phase lock. The frame stays active across the clear, so
+after the new lock its next trigger takes the next table of the frame. The
+watchdog count starts again from zero at the new lock, and a trigger before
+the clear no longer holds back a retirement after it. A write that sets
+``ENABLE`` while the ingest is still locked keeps that lock, and the write
+index and the watchdog count go on from where the clear left them.
 
 A sample period is two clock cycles. The ADC presents each channel's sample
 with its valid high for one cycle every other cycle. After ``CTRL.ENABLE`` is
