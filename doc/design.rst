@@ -14,11 +14,15 @@ Units
    * - Module
      - Job
    * - ``nbf_rst_sync``
-     - reset release synchronizer (two flops)
+     - reset synchronizer (two flops that sample ``rst_ni``, so the reset
+       asserts and releases on a clock edge)
    * - ``nbf_rst_retime``
-     - one reset flop at the entry of every unit below, asserted at once and
-       released on the edge after the synchronizer, so every unit leaves reset
-       on the same edge and its reset tree starts beside it
+     - one reset flop at the entry of every unit below, which takes the
+       synchronizer's output on the next edge, so every unit enters and leaves
+       reset on the same edge and its reset tree starts beside it. The outputs
+       that another block samples fall with this flop through a timed path:
+       ``m_axi_rready_o`` and ``pready_o`` are the flop itself, and
+       ``m_axis_tvalid_o``, ``m_axi_arvalid_o`` and ``irq_o`` are gated by it
    * - ``nbf_ingest``
      - phase lock, alignment check, saturation and stuck detection, channel
        event ages, health mask

@@ -77,9 +77,12 @@ The constraints are in ``syn/constraint.sdc``.
      - from ``rst_ni``
 
 The only exception is the false path from ``rst_ni``. The pin drives nothing
-but the asynchronous reset of the two flops in ``nbf_rst_sync``, whose
-release is synchronized, so its timing to the clock does not matter. The
-synchronized reset itself is timed (recovery and removal at every register).
+but the first of the two flops in ``nbf_rst_sync``, which synchronize it, so
+its timing to the clock does not matter. The synchronized reset itself is
+timed (setup at the retiming flop of every unit, recovery and removal at every
+register). OpenSTA does not time through the clear pins of flops, so the
+outputs that another block samples are gated by the retiming flop of their
+unit, and their fall in reset is timed as a data path.
 
 How the netlist is timed
 ------------------------
@@ -371,9 +374,9 @@ output those buffers then broke setup (-0.74 ns after global routing at the
 FIFO entries, which timing repair did not recover).
 
 ``rst_ni`` of a unit is the synchronized reset and stays timed. It enters the
-unit only at the asynchronous reset pin of the unit's retiming flop
-(``nbf_rst_retime``), which releases every unit on the third edge after the
-top's ``rst_ni`` rises and drives the unit's own flops from beside them. The
+unit only at the data pin of the unit's retiming flop (``nbf_rst_retime``),
+which asserts and releases every unit on the third edge after the top's
+``rst_ni`` changes and drives the unit's own flops from beside them. The
 inside of the unit is therefore one wire into one flop, and the outside gets
 7.0 ns of the period instead of 3.5 ns for the wire from the synchronizer of
 the top to the nine retiming flops. This is the only port budget that differs

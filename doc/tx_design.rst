@@ -266,15 +266,27 @@ lost count of the error log saturates at 0xFFFF in the same way. The test
 Reset
 -----
 
-``nbf_rst_sync`` synchronizes the release of ``rst_ni`` with two flops in the
-top. Every unit (``nbf_tx_regs``, ``nbf_tx_fetch``, ``nbf_tx_seq`` and
-``nbf_tx_array``) takes that reset through its own ``nbf_rst_retime`` flop at
-its entry, asserted at once and released on the next edge, and the two pin
-synchronizers of the top share one more. The checker inside the fetch and the
-channels inside the array run on the retimed reset of their unit. Every flop
-of the block therefore leaves reset on the third edge after ``rst_ni`` rises,
-and the reset tree of each unit starts at a flop beside it instead of at the
-synchronizer. This is for the recovery paths into the channel flops, which
+``nbf_rst_sync`` samples ``rst_ni`` with two flops in the top. Every unit
+(``nbf_tx_regs``, ``nbf_tx_fetch``, ``nbf_tx_seq`` and ``nbf_tx_array``)
+takes that reset through its own ``nbf_rst_retime`` flop at its entry, which
+follows it one edge later, and the two pin synchronizers of the top share one
+more. The checker inside the fetch and the channels inside the array run on
+the retimed reset of their unit. Every flop of the block therefore enters
+reset on the third edge after ``rst_ni`` falls and leaves it on the third
+edge after ``rst_ni`` rises, and the reset tree of each unit starts at a flop
+beside it instead of at the synchronizer. A receive block or an APB master
+that keeps running sees the outputs it samples fall on that edge through a
+timed path: ``m_axi_rready_o`` and ``pready_o`` are the retiming flop of
+their unit, and ``rx_trig_o``, ``rx_skip_o``, ``m_axi_arvalid_o`` and
+``irq_o`` are gated by it.
+
+The pulser flops of the channels (``pos_q``, ``neg_q``, ``clamp_q``) must go
+low without a clock. A second ``nbf_rst_sync`` with ``ASYNC_ASSERT`` set clears
+its flops as soon as ``rst_ni`` falls, and a retiming flop of the same kind in
+the array clears the pulser flops from beside them. This reset releases on the
+same edge as the other. Between the fall and the third edge the channels run
+on with their pulser flops held, so ``AbortClampShown`` is gated by both
+resets. This is for the recovery paths into the channel flops, which
 missed setup in the first layout of the block. As in the receive beamformer,
 the assertions of a unit are gated by the synchronized reset, one cycle
 before the unit leaves reset.

@@ -257,7 +257,10 @@ module nbf_flow_output
 
   assign push_o = push_q;
 
-  assign m_axis_tvalid_o = !fifo_empty;
+  // Valid is gated with the reset flop of the unit, so that it falls on the clock
+  // edge of the reset through a timed path rather than through the clear pins of
+  // the FIFO counters, while the receiving block keeps running
+  assign m_axis_tvalid_o = rst_ni && !fifo_empty;
   assign m_axis_tdata_o = fifo_head.data;
   assign m_axis_tuser_o = m_axis_tvalid_o ? FlowTuserW'({fifo_head.kind, fifo_head.eol}) : '0;
   assign m_axis_tlast_o = m_axis_tvalid_o && fifo_head.eol;

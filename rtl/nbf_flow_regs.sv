@@ -726,7 +726,9 @@ module nbf_flow_regs
   end
 
   // Outputs
-  assign irq_o            = irq_q;
+  // Gated with the reset flop like pready_o, so that it falls on the clock edge
+  // of the reset through a timed path rather than through the clear pin of irq_q
+  assign irq_o            = irq_q && rst_ni;
   assign frame_o          = frame_q;
   assign coef_o           = coef_q;
   assign enable_o         = enable_q;

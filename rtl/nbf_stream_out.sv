@@ -324,7 +324,10 @@ module nbf_stream_out
   // AXI4-Stream
   // The FIFO storage has no reset, so we hold TLAST and TUSER low while no
   // beat is offered. Otherwise they leave reset unknown.
-  assign m_axis_tvalid_o = !fifo_empty;
+  // Valid is gated with the reset flop of the unit, so that it falls on the clock
+  // edge of the reset through a timed path rather than through the clear pins of
+  // the FIFO counters, while the receiving block keeps running
+  assign m_axis_tvalid_o = rst_n && !fifo_empty;
   assign m_axis_tdata_o  = fifo_head.data;
   assign m_axis_tlast_o  = m_axis_tvalid_o && fifo_head.eol;
   always_comb begin

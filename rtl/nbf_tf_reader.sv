@@ -194,7 +194,9 @@ module nbf_tf_reader
   assign m_axi_arsize_o = 3'(BeatBytesLog2);
   assign m_axi_arburst_o = BurstIncr;
   assign m_axi_arid_o = 1'b0;
-  assign m_axi_arvalid_o = arvalid_q;
+  // Gated with the reset flop, so that it falls on the clock edge of the reset
+  // through a timed path rather than through the clear pin of arvalid_q
+  assign m_axi_arvalid_o = arvalid_q && rst_ni;
   // Ready follows the synchronized reset itself, so it is high from the very
   // first cycle out of reset and never waits for a flop
   assign m_axi_rready_o = rst_ni;

@@ -11,6 +11,7 @@ module nbf_tx_array
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             pulser_rst_ni,
     input  logic                             fire_i,
     input  tx_element_t [       NCH-1:0]     elements_i,
     input  tx_wave_t                         wave_i,
@@ -23,13 +24,22 @@ module nbf_tx_array
     output logic                             busy_o
 );
 
-  // Reset, retimed at the entry of the unit
+  // Resets, retimed at the entry of the unit
   logic rst_n;
+  logic pulser_rst_n;
 
   nbf_rst_retime u_rst_retime (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
+  );
+
+  nbf_rst_retime #(
+      .ASYNC_ASSERT(1'b1)
+  ) u_pulser_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(pulser_rst_ni),
+      .rst_no(pulser_rst_n)
   );
 
   `include "nbf_assert.svh"
@@ -59,6 +69,7 @@ module nbf_tx_array
     nbf_tx_channel u_channel (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .pulser_rst_ni  (pulser_rst_n),
         .start_i        (fire_i),
         .element_i      (elements_i[e]),
         .wave_i         (wave_q),

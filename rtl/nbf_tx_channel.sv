@@ -9,6 +9,7 @@ module nbf_tx_channel
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           pulser_rst_ni,
     input  logic                           start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The reserved bits belong to the fetch's format check
@@ -163,18 +164,26 @@ module nbf_tx_channel
     end
   end
 
+  // The pulser flops leave reset on the same edge as the rest of the channel, but
+  // go low as soon as rst_ni of the top falls
+  always_ff @(posedge clk_i or negedge pulser_rst_ni) begin
+    if (!pulser_rst_ni) begin
+      pos_q   <= 1'b0;
+      neg_q   <= 1'b0;
+      clamp_q <= 1'b0;
+    end else begin
+      pos_q   <= out_d == LevelPos;
+      neg_q   <= out_d == LevelNeg;
+      clamp_q <= out_d == LevelClamp;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q         <= 1'b0;
-      neg_q         <= 1'b0;
-      clamp_q       <= 1'b0;
       wave_out_q    <= 1'b0;
       abort_clamp_q <= 1'b0;
       clamp_left_q  <= '0;
     end else begin
-      pos_q         <= out_d == LevelPos;
-      neg_q         <= out_d == LevelNeg;
-      clamp_q       <= out_d == LevelClamp;
       wave_out_q    <= wave_out_d;
       abort_clamp_q <= abort_clamp_d;
       clamp_left_q  <= clamp_left_d;
@@ -192,7 +201,8 @@ module nbf_tx_channel
   `NBF_ASSERT(NoPosThenNeg, pos_q |=> !neg_q)
   `NBF_ASSERT(NoNegThenPos, neg_q |=> !pos_q)
   `NBF_ASSERT(DriveInEvent, (pos_q || neg_q || clamp_q) |-> (wave_out_q || abort_clamp_q))
-  `NBF_ASSERT(AbortClampShown, abort_clamp_q |-> clamp_q)
+  // The pulser flops are cleared before the rest of the channel when rst_ni falls
+  `NBF_ASSERT(AbortClampShown, abort_clamp_q |-> clamp_q, clk_i, (rst_ni && pulser_rst_ni))
 
   // Abort clamp from A exactly for an element that would show a waveform cycle in A,
   // whatever level that cycle has

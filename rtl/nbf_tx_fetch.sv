@@ -224,7 +224,9 @@ module nbf_tx_fetch
   assign m_axi_arsize_o = BeatSize;
   assign m_axi_arburst_o = BurstIncr;
   assign m_axi_arid_o = 1'b0;
-  assign m_axi_arvalid_o = arvalid_q;
+  // Gated with the reset flop, so that it falls on the clock edge of the reset
+  // through a timed path rather than through the clear pin of arvalid_q
+  assign m_axi_arvalid_o = arvalid_q && rst_n;
   // Ready follows the reset itself, so it is high from the first cycle out of
   // reset and stays high while a burst is drained
   assign m_axi_rready_o = rst_n;

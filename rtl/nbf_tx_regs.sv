@@ -559,7 +559,9 @@ module nbf_tx_regs
   end
 
   // Outputs
-  assign irq_o       = irq_q;
+  // Gated with the reset flop like pready_o, so that it falls on the clock edge
+  // of the reset through a timed path rather than through the clear pin of irq_q
+  assign irq_o       = irq_q && rst_n;
   assign enable_o    = enable_q;
   assign commit_o    = commit_q;
   assign stop_o      = stop_q;

@@ -554,8 +554,11 @@ module nbf_tx_seq
   // by the array and a fire after A is not. A held inhibit keeps the array forced, but the hold
   // drops in the cycle the synchronized level falls, where a slot may fire again.
   assign array_abort_o   = (abort_seen_q != '0) || (inhibit_prev_q && inhibit_i);
-  assign rx_trig_o       = rx_trig_q;
-  assign rx_skip_o       = rx_skip_q;
+  // The receive block samples the trigger while this block may be in reset alone,
+  // so both drop with the reset flop on one clock edge through a timed path rather
+  // than through the clear pins of their own flops
+  assign rx_trig_o       = rx_trig_q && rst_n;
+  assign rx_skip_o       = rx_skip_q && rst_n;
   assign record_valid_o  = rec_valid_q;
   assign record_o        = rec_out_q;
   assign sync_early_o    = sync_early_q;

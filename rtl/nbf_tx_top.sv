@@ -58,6 +58,7 @@ module nbf_tx_top
 
   // Reset and synchronizers
   logic                         rst_n;
+  logic                         pulser_rst_n;
   logic                         pin_rst_n;
   logic                         sync_level;
   logic                         inhibit_level;
@@ -103,6 +104,17 @@ module nbf_tx_top
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
+  );
+
+  // The pulser outputs go low as soon as rst_ni falls, without a clock, so the
+  // flops that drive them take a reset of their own that asserts at once. It
+  // releases on the same edge as rst_n.
+  nbf_rst_sync #(
+      .ASYNC_ASSERT(1'b1)
+  ) u_pulser_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(pulser_rst_n)
   );
 
   // The pin synchronizers take a retiming flop of their own, so they leave
@@ -232,6 +244,7 @@ module nbf_tx_top
   ) u_array (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .pulser_rst_ni  (pulser_rst_n),
       .fire_i         (fire),
       .elements_i     (head_elements),
       .wave_i         (head_wave),

@@ -16,8 +16,9 @@ if {[current_design] in {nbf_top nbf_tx_top}} {
   set_output_delay -min 0.3 -clock core_clock $outputs
 
   # Reset exception
-  # The pin only feeds the asynchronous reset of the two-flop synchronizer,
-  # whose release is retimed inside the block, so no path from it is timed.
+  # The pin only feeds the two-flop reset synchronizers, which take it on the
+  # clock (the transmit pulser reset also at their asynchronous pins) and are
+  # retimed inside the block, so no path from it is timed.
   set_false_path -from [get_ports rst_ni]
 } else {
   # Unit laid out alone
@@ -32,11 +33,11 @@ if {[current_design] in {nbf_top nbf_tx_top}} {
   set_output_delay -min 0.3 -clock core_clock -reference_pin $reference $outputs
 
   # Reset budget
-  # rst_ni enters the unit only at the asynchronous reset pin of its retiming
-  # flop (nbf_rst_retime), which sits at the entry of the unit, and no other
+  # rst_ni enters the unit only at the data pin of its retiming flop
+  # (nbf_rst_retime), which sits at the entry of the unit, and no other
   # cell of the unit sees it. The inside of the unit is one wire into one flop,
   # so the outside gets two thirds of the period instead of one third: the wire
   # from the synchronizer of the top to the nine retiming flops across the die.
-  # The recovery check of that flop stays timed, and the minimum delay stays.
+  # The setup check of that flop stays timed, and the minimum delay stays.
   set_input_delay  -max 7.0 -clock core_clock -reference_pin $reference [get_ports rst_ni]
 }

@@ -159,7 +159,7 @@ transmit() {
         echo "FAIL transmit reset from X after $((SECONDS - start)) s rc=$rc log=$tx_out/reset.log"
         status=1
       fi
-      grep -E 'checks of every output|after the release|ID register' "$tx_out/reset.log" || true
+      grep -E 'checks of every output|checks of the pulser|after the release|ID register' "$tx_out/reset.log" || true
     fi
   fi
 

@@ -100,7 +100,7 @@ class nbf_flow_model;
     end
   endfunction
 
-  // rst_ni low: everything in flight is gone
+  // Internal reset: everything in flight is gone
   function void reset(longint c);
     note($sformatf("reset in cycle %0d", c));
     regs.reset();

@@ -49,14 +49,14 @@ class nbf_flow_monitor;
       rst_n = vif.mon.rst_n === 1'b1;
       block_rst_n = vif.mon.block_rst_n === 1'b1;
 
-      // Reset in this cycle
-      if (!rst_n && !rst_seen) begin
+      // The internal reset takes hold in this cycle, the third after the fall of rst_ni
+      if (!block_rst_n && !rst_seen) begin
         sb.reset(c);
         model.reset(c);
         ideal.delete();
         rst_seen = 1'b1;
       end
-      if (rst_n) rst_seen = 1'b0;
+      if (block_rst_n) rst_seen = 1'b0;
 
       if (trace && vif.mon.psel === 1'b1)
         $display(

@@ -42,11 +42,10 @@ interface nbf_flow_if (
   always @(posedge clk) checks_on <= 1'b1;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the third rising edge after rst_n rises
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rst_sync <= 3'b000;
-    else rst_sync <= {rst_sync[1:0], 1'b1};
-  end
+  // The block enters and leaves reset on the third rising edge after rst_n
+  // falls or rises
+  initial rst_sync = 3'b000;
+  always @(posedge clk) rst_sync <= {rst_sync[1:0], rst_n === 1'b1};
   assign block_rst_n = rst_sync[2];
 
   clocking src_cb @(posedge clk);

@@ -4,6 +4,7 @@ module nbf_tx_channel_fv
 (
     input logic                           clk_i,
     input logic                           rst_ni,
+    input logic                           cut_i,
     input logic                           start_i,
     input tx_element_t                    element_i,
     input tx_step_t    [     TxSteps-1:0] wave_i,
@@ -21,10 +22,12 @@ module nbf_tx_channel_fv
   logic clamp;
   logic clamp_pending;
   logic busy_next;
+  logic pulser_rst_ni;
 
   nbf_tx_channel u_channel (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .pulser_rst_ni  (pulser_rst_ni),
       .start_i        (start_i),
       .element_i      (element_i),
       .wave_i         (wave_i),
@@ -48,6 +51,20 @@ module nbf_tx_channel_fv
       assume (!rst_ni);
     end
   end
+
+  // The pulser flops are cleared whenever the channel is, and also from any cycle before it,
+  // as a fall of rst_ni of the top does. Once cleared they leave reset only with the channel.
+  logic cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q <= 1'b0;
+    end else if (cut_i) begin
+      cut_q <= 1'b1;
+    end
+  end
+
+  assign pulser_rst_ni = rst_ni && !cut_i && !cut_q;
 
   // Input history since the last start
   // An abort wins over a start in the same cycle, and only the first abort after a
@@ -122,12 +139,13 @@ module nbf_tx_channel_fv
   always_comb begin
     if (rst_ni && started_q) begin
       assert (wave_out_or_clamp() || !drive);
-      assert (!u_channel.abort_clamp_q || (clamp && !pos && !neg));
+      assert (!u_channel.abort_clamp_q || ((clamp || !pulser_rst_ni) && !pos && !neg));
       assert (armed_q || !(u_channel.delay_on_q || u_channel.play_q || u_channel.level_on_q ||
                            u_channel.wave_out_q || u_channel.abort_clamp_q));
       assert (!aborted_q || !(u_channel.delay_on_q || u_channel.play_q || u_channel.level_on_q ||
                               u_channel.wave_out_q));
       assert (aborted_q || !u_channel.abort_clamp_q);
+      assert (!u_channel.abort_clamp_q || (since_abort_q < AbortW'(clamp_limit_q)));
       assert (!aborted_q || !u_channel.abort_clamp_q ||
               (since_abort_q + AbortW'(u_channel.clamp_left_q) + 1'b1 == AbortW'(clamp_limit_q)));
       assert (!u_channel.delay_on_q ||

@@ -2,8 +2,9 @@
 # nbf_tx_channel_fv.sv. Outputs are one-hot or off, positive and negative never
 # follow each other directly, nothing drives before FireLatency + delay after an
 # enabled start or ever after a disabled one, and after an abort only the clamp
-# shows, once and for at most ABORT_CLAMP cycles. The end of a waveform is left
-# to simulation. Unbounded proof by induction.
+# shows, once and for at most ABORT_CLAMP cycles. The pulser flops may be
+# cleared ahead of the rest of the channel, as a fall of rst_ni of the top does.
+# The end of a waveform is left to simulation. Unbounded proof by induction.
 [options]
 mode prove
 depth 4

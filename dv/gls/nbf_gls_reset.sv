@@ -122,11 +122,12 @@ module nbf_gls_reset;
     penable = 1'b0;
     paddr   = 12'h000;
 
-    // The reset falls after time 0, so every flop starts unknown and sees an edge
+    // The reset falls after time 0, so every flop starts unknown. The block takes
+    // rst_ni on the clock and is in reset from the third edge with rst_ni low.
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (3) @(posedge clk);
     checking = 1'b1;
     repeat (ResetCycles) @(posedge clk);
     #1;

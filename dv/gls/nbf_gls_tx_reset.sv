@@ -76,7 +76,24 @@ module nbf_gls_tx_reset;
   int checks = 0;
   int unknown = 0;
   int driven = 0;
+  int pulser_checks = 0;
+  int pulser_high = 0;
   logic checking = 1'b0;
+  logic pulser_checking = 1'b0;
+
+  // The pulser outputs on every falling edge from the fall of rst_ni, before the rest of the
+  // block is in reset
+  always @(negedge clk) begin
+    if (pulser_checking) begin
+      pulser_checks++;
+      if ((|{tx_pos, tx_neg, tx_clamp}) !== 1'b0) begin
+        pulser_high++;
+        if (pulser_high <= 10)
+          $display("%0t: pulser output not low pos=%b neg=%b clamp=%b", $time, tx_pos, tx_neg,
+                   tx_clamp);
+      end
+    end
+  end
 
   // Every output on every falling edge once checking starts
   always @(negedge clk) begin
@@ -145,11 +162,14 @@ module nbf_gls_tx_reset;
     penable = 1'b0;
     paddr   = 12'h000;
 
-    // The reset falls after time 0, so every flop starts unknown and sees an edge
+    // The reset falls after time 0, so every flop starts unknown. The pulser flops are
+    // cleared at once, and the rest of the block takes rst_ni on the clock and is in
+    // reset from the third edge with rst_ni low.
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    pulser_checking = 1'b1;
+    repeat (3) @(posedge clk);
     checking = 1'b1;
     repeat (ResetCycles) @(posedge clk);
     #1;
@@ -158,6 +178,7 @@ module nbf_gls_tx_reset;
     read_id(id, id_ok);
     repeat (4) @(posedge clk);
     checking = 1'b0;
+    pulser_checking = 1'b0;
 
     $display("%0d checks of every output, %0d with an unknown value, %0d with a pulser or trigger output high",
              checks, unknown, driven);
@@ -165,9 +186,12 @@ module nbf_gls_tx_reset;
       $display("pready and rready high from rising edge %0d after the release of rst_ni",
                release_edges);
     else $display("pready and rready never high after the release of rst_ni");
+    $display("%0d checks of the pulser outputs from the fall of rst_ni, %0d not low", pulser_checks,
+             pulser_high);
     if (id_ok) $display("ID register reads 0x%08h", id);
     else $display("ID register read never saw pready");
-    if (unknown == 0 && driven == 0 && checks > RunCycles && released &&
+    if (unknown == 0 && driven == 0 && pulser_high == 0 && pulser_checks > checks &&
+        checks > RunCycles && released &&
         release_edges == ReleaseEdges && id_ok && id === IdValue)
       $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -11,13 +11,12 @@ interface nbf_ctl_if (
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the third rising edge after rst_n rises: two
-  // edges in the synchronizer of the top and one in the retiming flop at the
-  // entry of every unit
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync <= 3'b000;
-    else sync <= {sync[1:0], 1'b1};
-  end
+  // The block enters and leaves reset on the third rising edge after rst_n
+  // falls or rises: two edges in the synchronizer of the top and one in the
+  // retiming flop at the entry of every unit. The block holds its reset from
+  // time 0 until then, and so does the model.
+  initial sync = 3'b000;
+  always @(posedge clk) sync <= {sync[1:0], rst_n === 1'b1};
   assign block_rst_n = sync[2];
 
   clocking cb @(posedge clk);

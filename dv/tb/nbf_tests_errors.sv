@@ -1353,7 +1353,7 @@ class nbf_tests_errors extends nbf_tests_faults;
     fork
       apply_reset(5);
       begin
-        wait (env.ctl.rst_n === 1'b0);
+        wait (env.ctl.block_rst_n === 1'b0);
         env.sink.mode = ReadyAlways;
         env.apb.write(RegFrameLength, 32'd777);
       end

@@ -93,9 +93,10 @@ class nbf_tests_reset extends nbf_tests_regs;
     if (env.apb.vif.irq !== 1'b0) nbf_log::error($sformatf("irq not low %s", when));
   endfunction
 
-  // Outputs are checked in the middle of every cycle from the fall of rst_ni until the
-  // internal reset ends on the third edge after its rise, which the control interface
-  // models with its own three flops (the synchronizer and the retiming flop of the units).
+  // The internal reset takes hold on the third edge after the fall of rst_ni and ends on
+  // the third edge after its rise, which the control interface models with its own three
+  // flops (the synchronizer and the retiming flop of the units). Outputs are checked in the
+  // middle of every cycle from the one the internal reset takes hold in until it ends.
   task apply_reset(int cycles);
     int edges = 0;
     @(posedge env.ctl.clk);
@@ -103,7 +104,10 @@ class nbf_tests_reset extends nbf_tests_regs;
     env.ctl.rst_n = 1'b0;
     for (int k = 0; k < cycles; k++) begin
       @(negedge env.ctl.clk);
-      check_quiet($sformatf("in cycle %0d with rst_ni low", k));
+      if ((env.ctl.block_rst_n === 1'b0) != (k >= 3))
+        nbf_log::error($sformatf("internal reset model %s in cycle %0d after the fall of rst_ni",
+                                 k >= 3 ? "not in reset" : "in reset", k));
+      if (k >= 3) check_quiet($sformatf("in cycle %0d with rst_ni low", k));
     end
     @(posedge env.ctl.clk);
     #1;
@@ -186,7 +190,7 @@ class nbf_tests_reset extends nbf_tests_regs;
     fork
       apply_reset(cycles);
       begin
-        wait (env.ctl.rst_n === 1'b0);
+        wait (env.ctl.block_rst_n === 1'b0);
         held_read(RegId, data, slverr);
       end
       begin
@@ -389,7 +393,7 @@ class nbf_tests_reset extends nbf_tests_regs;
     fork
       apply_reset(4);
       begin
-        wait (env.ctl.rst_n === 1'b0);
+        wait (env.ctl.block_rst_n === 1'b0);
         env.apb.write(RegFrameLength, 32'd333);
       end
       begin

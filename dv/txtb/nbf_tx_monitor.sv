@@ -19,6 +19,7 @@ class nbf_tx_monitor;
       longint c;
       @(vif.mon);
       c = vif.mon.cycle;
+      s.rst_n = vif.mon.rst_n === 1'b1;
       s.block_rst_n = vif.mon.block_rst_n === 1'b1;
       s.psel = vif.mon.psel === 1'b1;
       s.penable = vif.mon.penable === 1'b1;

@@ -60,6 +60,8 @@ class nbf_tx_scoreboard;
         planted = 1'b1;
         expected = 0;
       end
+      // The pulser outputs go low at the fall of rst_ni, before the block enters reset
+      if (!s.rst_n) expected = 0;
       want = expected == 0 ? 3'b000 : 3'b001 << (expected - 1);
       level_checks++;
       if (expected != 0) driven_cycles++;

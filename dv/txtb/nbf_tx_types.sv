@@ -2,6 +2,7 @@
 
 // Everything seen at the block's ports in one cycle
 typedef struct {
+  bit rst_n;
   bit block_rst_n;
   bit psel;
   bit penable;

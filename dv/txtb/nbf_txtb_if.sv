@@ -57,12 +57,11 @@ interface nbf_tx_if (
   always @(posedge clk) checks_on <= 1'b1;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The block leaves reset on the third rising edge after rst_n rises: two edges
-  // in the synchronizer of the top and one in the retiming flop of every unit
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rst_sync <= 3'b000;
-    else rst_sync <= {rst_sync[1:0], 1'b1};
-  end
+  // The block enters and leaves reset on the third rising edge after rst_n falls
+  // or rises: two edges in the synchronizer of the top and one in the retiming
+  // flop of every unit. Only the pulser outputs follow the fall of rst_n at once.
+  initial rst_sync = 3'b000;
+  always @(posedge clk) rst_sync <= {rst_sync[1:0], rst_n === 1'b1};
   assign block_rst_n = rst_sync[2];
 
   clocking apb_cb @(posedge clk);
@@ -112,6 +111,17 @@ interface nbf_tx_if (
   assert property (@(posedge clk) disable iff (!checks_on) !block_rst_n |-> !pready && !arvalid && !rready && !irq &&
     !rx_trig && !rx_skip && tx_pos == '0 && tx_neg == '0 && tx_clamp == '0)
   else nbf_txtb_pkg::nbf_tx_log::error("output high during reset");
+  a_pulsers_off :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    !rst_n |-> tx_pos == '0 && tx_neg == '0 && tx_clamp == '0)
+  else nbf_txtb_pkg::nbf_tx_log::error("pulser output high with rst_ni low");
+
+  // The pulser outputs go low at the fall of rst_n itself, before any clock edge
+  always @(negedge rst_n) begin
+    #0.001;
+    if (checks_on && (tx_pos != '0 || tx_neg != '0 || tx_clamp != '0))
+      nbf_txtb_pkg::nbf_tx_log::error("pulser output still high after the fall of rst_ni");
+  end
 
   // AXI address channel
   a_arvalid_known :
