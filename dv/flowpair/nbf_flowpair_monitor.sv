@@ -85,8 +85,10 @@ class nbf_flowpair_monitor;
     forever begin
       @(vif.mon);
       cycle = vif.mon.cycle;
+
+      // No beat crosses the link while the processor is in reset, and a link line in progress
+      // goes on after a reset of the processor alone
       if (vif.mon.block_rst_n !== 1'b1) begin
-        rx_beats = 0;
         out_beats = 0;
         out_flow_beats = 0;
         link_run = 0;

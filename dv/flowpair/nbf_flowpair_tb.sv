@@ -36,10 +36,12 @@ module nbf_flowpair_tb;
       ctl.block_rst_n
   );
 
-  // Link and processor ports
+  // Link and processor ports. The test drives the processor's rst_ni, which follows the receive
+  // block's except when one of them is reset alone.
   nbf_flow_if bus (clk);
+  nbf_edge_if rx_edges (clk);
+  nbf_edge_if flow_edges (clk);
 
-  assign bus.rst_n = ctl.rst_n;
   assign spare.tvalid = 1'b0;
   assign spare.tdata = '0;
   assign spare.tuser = '0;
@@ -96,7 +98,7 @@ module nbf_flowpair_tb;
       .NBEAM(FlowNbeam)
   ) u_flow (
       .clk_i          (clk),
-      .rst_ni         (ctl.rst_n),
+      .rst_ni         (bus.rst_n),
       .s_axis_tvalid_i(bus.s_tvalid),
       .s_axis_tready_o(bus.s_tready),
       .s_axis_tdata_i (bus.s_tdata),
@@ -119,6 +121,61 @@ module nbf_flowpair_tb;
       .pready_o       (bus.pready),
       .pslverr_o      (bus.pslverr)
   );
+
+  // Every output of both blocks that clocked logic samples, against the clock edges. APB read
+  // data and pslverr follow the APB inputs.
+  assign rx_edges.watched = 256'({
+    bus.s_tvalid,
+    bus.s_tdata,
+    bus.s_tuser,
+    bus.s_tlast,
+    rx_apb.prdata,
+    rx_apb.pready,
+    rx_apb.pslverr,
+    rx_apb.irq,
+    rx_axi.araddr,
+    rx_axi.arlen,
+    rx_axi.arsize,
+    rx_axi.arburst,
+    rx_axi.arid,
+    rx_axi.arvalid,
+    rx_axi.rready
+  });
+  assign rx_edges.inputs = 64'({
+    rx_apb.psel, rx_apb.penable, rx_apb.pwrite, rx_apb.paddr, rx_apb.pstrb, rx_apb.pprot
+  });
+  assign flow_edges.watched = 256'({
+    bus.s_tready,
+    bus.m_tvalid,
+    bus.m_tdata,
+    bus.m_tuser,
+    bus.m_tlast,
+    bus.prdata,
+    bus.pready,
+    bus.pslverr,
+    bus.irq
+  });
+  assign flow_edges.inputs = 64'({bus.psel, bus.penable, bus.pwrite, bus.paddr, bus.pstrb, bus.pprot});
+
+  // The edge checks start once both blocks have left the reset of time 0
+  initial begin
+    rx_edges.name = "receive block";
+    flow_edges.name = "processor";
+    rx_edges.on = 1'b0;
+    flow_edges.on = 1'b0;
+    @(posedge clk);
+    wait (ctl.block_rst_n === 1'b1 && bus.block_rst_n === 1'b1);
+    rx_edges.on = 1'b1;
+    flow_edges.on = 1'b1;
+  end
+
+  // No beat crosses the link while either block is in reset
+  a_link_source_reset :
+  assert property (@(posedge clk) disable iff (!bus.checks_on) !ctl.block_rst_n |-> !bus.s_tvalid)
+  else nbf_log::error("link: tvalid high while the receive block is in reset");
+  a_link_sink_reset :
+  assert property (@(posedge clk) disable iff (!bus.checks_on) !bus.block_rst_n |-> !bus.s_tready)
+  else nbf_log::error("link: tready high while the processor is in reset");
 
   // Receive stream rules on the link
   a_link_known :
@@ -158,7 +215,7 @@ module nbf_flowpair_tb;
     nbf_flow_log::limit = nbf_log::limit;
     $display("Running %s seed %0d, receive %0d channels %0d beams, processor %0d beams", test,
              seed, RxNch, RxNbeam, FlowNbeam);
-    tests = new(ctl, adc, rx_apb, rx_axi, spare, probe, bus, test, seed);
+    tests = new(ctl, adc, rx_apb, rx_axi, spare, probe, bus, rx_edges, flow_edges, test, seed);
     if ($test$plusargs("VERBOSE")) tests.verbose = 1'b1;
     tests.plant = $test$plusargs("PLANT");
     tests.run();

@@ -1,4 +1,5 @@
-// Receive frames through the processor: I/Q frames, packets, a damaged member and output stalls
+// Receive frames through the processor: I/Q frames, packets, a damaged member, output stalls and
+// a reset of either block alone
 class nbf_flowpair_test;
   localparam int FlowBeams = `NBF_FLOWTB_NBEAM;
   localparam int RxBeamsLog2 = 1;
@@ -14,6 +15,8 @@ class nbf_flowpair_test;
   nbf_flow_env flow;
   nbf_flowpair_monitor mon;
   nbf_flowpair_map map;
+  virtual nbf_edge_if rx_edges;
+  virtual nbf_edge_if flow_edges;
 
   // Scenario
   nbf_flow_cfg cfg;
@@ -29,10 +32,27 @@ class nbf_flowpair_test;
   longint drain_cycles = 300_000;
   bit finished;
 
+  // Reset of one block alone: rst_ni of the processor (flow_reset) or of the receive block
+  // (rx_reset) falls reset_ns after a clock edge once reset_beats data beats of link line
+  // reset_line have crossed, and stays low for reset_cycles cycles. The receive block stays idle
+  // after its reset, and the processor is set up again after its own.
+  bit shared_reset = 1'b1;
+  int reset_line;
+  int reset_beats;
+  real reset_ns;
+  int reset_cycles;
+  longint reset_fall = -1;
+  longint reset_rise = -1;
+  int quiet_checks;
+  int offered_in_reset;
+
   function new(virtual nbf_ctl_if ctl, virtual nbf_adc_if adc, virtual nbf_apb_if rx_apb,
                virtual nbf_axi_if rx_axi, virtual nbf_axis_if spare, virtual nbf_probe_if probe,
-               virtual nbf_flow_if bus, string name, int seed);
+               virtual nbf_flow_if bus, virtual nbf_edge_if rx_edges,
+               virtual nbf_edge_if flow_edges, string name, int seed);
     this.name = name;
+    this.rx_edges = rx_edges;
+    this.flow_edges = flow_edges;
     this.seed = seed;
     rx = new(ctl, adc, rx_apb, rx_axi, spare, probe, name, seed);
     rx.taus.off = 1'b1;
@@ -117,7 +137,8 @@ class nbf_flowpair_test;
   function void plan();
     case (name)
       "iq_frame": iq_cfg();
-      "packet_frame", "damaged_member": packet_cfg(rng.one_of(1, 2), rng.one_of(2, 4, 8));
+      "packet_frame", "damaged_member", "flow_reset", "rx_reset":
+      packet_cfg(rng.one_of(1, 2), rng.one_of(2, 4, 8));
       // Flow lines of at least 80 beats, more than the output FIFO holds
       "output_backpressure": packet_cfg(2, rng.one_of(2, 4), 260, 40);
       default: begin
@@ -126,6 +147,26 @@ class nbf_flowpair_test;
       end
     endcase
     line_count = 1 + 3 * cfg.frame_size() + rng.range(0, 3);
+
+    // The reset falls inside a line of the second frame. The processor holds the link while it
+    // is in reset and set up again, which may cut that receive line.
+    if (name == "flow_reset" || name == "rx_reset") begin
+      string block = name == "rx_reset" ? "receive" : "processor";
+      reset_line = rng.range(cfg.frame_size() + 1, line_count - 2);
+      reset_beats = rng.range(1, length / 2);
+      if (rng.chance(50)) reset_ns = 1.5 + 0.25 * real'(rng.range(0, 12));
+      else reset_ns = 6.0 + 0.25 * real'(rng.range(0, 14));
+      reset_cycles = rng.range(4, 20);
+      truncation_ok = name == "flow_reset";
+      nbf_log::info($sformatf(
+                    "%s rst_ni falls %0.2f ns after an edge, after %0d data beats of link line %0d, for %0d cycles",
+                    block,
+                    reset_ns,
+                    reset_beats,
+                    reset_line,
+                    reset_cycles
+                    ));
+    end
 
     // A middle member of a packet in the second frame whose last member is in the run, and an
     // I/Q line of the first frame
@@ -175,7 +216,7 @@ class nbf_flowpair_test;
     flow.read(FlowRegStatus, status);
     if (status[FlowStatusCommitError]) nbf_log::error("processor commit rejected");
     flow.ctrl(1'b1, 1'b0, 1'b1);
-    enable_at = flow.apb.last_access;
+    if (enable_at < 0) enable_at = flow.apb.last_access;
   endtask
 
   task configure_rx();
@@ -269,6 +310,86 @@ class nbf_flowpair_test;
     end
   endtask
 
+  // Outputs of the block in reset in the middle of every cycle from the fall of its rst_ni to its
+  // first cycle out of reset. It runs on until the third edge after the fall, and its outputs
+  // are low from there to the third edge after the rise.
+  task watch_reset(bit rx_alone);
+    string block = rx_alone ? "receive" : "processor";
+    forever begin
+      longint c;
+      longint k;
+      bit in_reset;
+      bit running;
+      bit quiet;
+      @(negedge flow.vif.clk);
+      c = flow.vif.cycle;
+      k = c - reset_fall;
+      in_reset = k >= 3 && (reset_rise < 0 || c < reset_rise + 3);
+      if (rx_alone) begin
+        running = rx.apb.vif.pready === 1'b1 && rx.mem.vif.rready === 1'b1 &&
+            rx.ctl.block_rst_n === 1'b1;
+        quiet = flow.vif.s_tvalid === 1'b0 && rx.apb.vif.pready === 1'b0 &&
+            rx.apb.vif.irq === 1'b0 && rx.mem.vif.arvalid === 1'b0 &&
+            rx.mem.vif.rready === 1'b0 && rx.ctl.block_rst_n === 1'b0;
+      end else begin
+        running = flow.vif.pready === 1'b1 && flow.vif.block_rst_n === 1'b1;
+        quiet = flow.vif.s_tready === 1'b0 && flow.vif.m_tvalid === 1'b0 &&
+            flow.vif.pready === 1'b0 && flow.vif.irq === 1'b0 && flow.vif.block_rst_n === 1'b0;
+      end
+      if (in_reset && flow.vif.s_tvalid === 1'b1) offered_in_reset++;
+      if (in_reset && !quiet)
+        nbf_log::error($sformatf("%s block not quiet in cycle %0d after the fall of its rst_ni",
+                                 block, k));
+      else if (!in_reset && !running)
+        nbf_log::error($sformatf("%s block not running in cycle %0d after the fall of its rst_ni",
+                                 block, k));
+      else quiet_checks++;
+      if (reset_rise >= 0 && c >= reset_rise + 3) break;
+    end
+  endtask
+
+  task reset_alone();
+    bit rx_alone = name == "rx_reset";
+    string block = rx_alone ? "receive" : "processor";
+    while (mon.rx_lines.size() < reset_line ||
+           (mon.rx_lines.size() == reset_line && mon.rx_beats < reset_beats))
+      @(posedge flow.vif.clk);
+    if (mon.rx_lines.size() != reset_line) begin
+      nbf_log::error($sformatf("plan: link line %0d ended before the reset", reset_line));
+      return;
+    end
+    @(posedge flow.vif.clk);
+    #(reset_ns);
+    reset_fall = flow.vif.cycle;
+    shared_reset = 1'b0;
+    if (rx_alone) rx.ctl.rst_n = 1'b0;
+    else flow.vif.rst_n = 1'b0;
+    nbf_log::info($sformatf("%s rst_ni falls in cycle %0d", block, reset_fall));
+    fork
+      watch_reset(rx_alone);
+    join_none
+    repeat (reset_cycles) @(posedge flow.vif.clk);
+    #(reset_ns);
+    reset_rise = flow.vif.cycle;
+    if (rx_alone) rx.ctl.rst_n = 1'b1;
+    else flow.vif.rst_n = 1'b1;
+    repeat (4) @(posedge flow.vif.clk);
+    shared_reset = 1'b1;
+
+    // The line cut by the reset and the lines after it never end, because the receive block
+    // stays idle. The processor is set up again as at the start.
+    if (rx_alone) while (rx.sb.lines.size() > rx.sb.head) void'(rx.sb.lines.pop_back());
+    else configure_flow();
+  endtask
+
+  // The processor takes the receive block's reset, except while one of them is reset alone
+  task follow_reset();
+    forever begin
+      @(rx.ctl.rst_n);
+      if (shared_reset) flow.vif.rst_n = rx.ctl.rst_n;
+    end
+  endtask
+
   task play();
     longint deadline;
     // A planted run flips one bit of the first beat the model compares
@@ -276,6 +397,11 @@ class nbf_flowpair_test;
     fork
       stalls();
     join_none
+    if (name == "flow_reset" || name == "rx_reset") begin
+      fork
+        reset_alone();
+      join_none
+    end
     rx.run(1'b0);
 
     // Every receive line has crossed the link, so the model holds every beat still due
@@ -313,6 +439,14 @@ class nbf_flowpair_test;
   task check();
     bit [31:0] status;
     int clean_iq, clean_flow;
+    int link_lines = name == "rx_reset" ? reset_line : line_count;
+
+    // A reset of the processor alone loses the lines in flight, which the line mapping does not
+    // follow, so that test leaves the output lines to the processor model alone
+    if (name == "flow_reset") begin
+      check_flow_reset();
+      return;
+    end
 
     // Line mapping
     map.cfg = cfg;
@@ -322,9 +456,9 @@ class nbf_flowpair_test;
       map.expected[middle].number = map.expected[middle].number ^ 16'h1;
     end
     map.compare(mon.out_lines);
-    if (mon.rx_lines.size() != line_count)
+    if (mon.rx_lines.size() != link_lines)
       nbf_log::error($sformatf(
-                     "%0d receive lines on the link, %0d triggered", mon.rx_lines.size(), line_count
+                     "%0d receive lines on the link, %0d expected", mon.rx_lines.size(), link_lines
                      ));
     if (mon.rx_lines.size() == 0 || mon.rx_lines[0].at <= enable_at)
       nbf_log::error("the first receive line ended before the processor was enabled");
@@ -383,6 +517,7 @@ class nbf_flowpair_test;
         nbf_log::error(
             $sformatf(
             "output stalled %0d cycles, link held %0d cycles", mon.out_stalled, mon.link_held));
+      "rx_reset": check_reset_seen(rx_edges);
       default: ;
     endcase
 
@@ -403,6 +538,58 @@ class nbf_flowpair_test;
                   ));
   endtask
 
+  function void check_reset_seen(virtual nbf_edge_if edges);
+    if (reset_fall < 0 || reset_rise < 0) nbf_log::error("the reset of one block never ran");
+    if (quiet_checks == 0) nbf_log::error("no cycle of the reset checked");
+    if (edges.changes == 0) nbf_log::error($sformatf("no %s output change seen", edges.name));
+    nbf_log::info($sformatf(
+                  "FLOWPAIR %s reset from cycle %0d to %0d, %0d cycles checked, %0d output changes, %0d between edges",
+                  edges.name,
+                  reset_fall,
+                  reset_rise,
+                  quiet_checks,
+                  edges.changes,
+                  edges.off_edge
+                  ));
+  endfunction
+
+  // After a reset of the processor alone: every link line as the receive model has it, every
+  // output beat as the processor model has it, and output lines again after the reset
+  task check_flow_reset();
+    bit [31:0] status;
+    int after = 0;
+    if (mon.rx_lines.size() != line_count)
+      nbf_log::error($sformatf(
+                     "%0d receive lines on the link, %0d triggered", mon.rx_lines.size(), line_count
+                     ));
+    foreach (mon.rx_lines[k])
+      if (mon.rx_lines[k].beats != mon.rx_lines[k].delivered)
+        nbf_log::error($sformatf(
+                       "link line %0d: %0d data beats, the end-of-line beat reports %0d",
+                       mon.rx_lines[k].number,
+                       mon.rx_lines[k].beats,
+                       mon.rx_lines[k].delivered
+                       ));
+    foreach (mon.out_lines[j]) if (mon.out_lines[j].at > reset_rise) after++;
+    if (after == 0) nbf_log::error("no output line after the reset of the processor");
+    if (flow.sb.compared == 0 || flow.sb.lines_done == 0)
+      nbf_log::error("no output beat compared with the processor model");
+    flow.read(FlowRegStatus, status);
+    if (!status[FlowStatusRunning] || !status[FlowStatusAligned] || status[FlowStatusCommitError])
+      nbf_log::error($sformatf("processor STATUS 0x%02h at the end", status[4:0]));
+    check_reset_seen(flow_edges);
+    if (offered_in_reset == 0)
+      nbf_log::error("the receive block offered no beat while the processor was in reset");
+    nbf_log::info($sformatf(
+                  "FLOWPAIR %0d link lines, %0d output lines (%0d after the reset), %0d beats against the model, a beat offered in %0d cycles of the reset",
+                  mon.rx_lines.size(),
+                  mon.out_lines.size(),
+                  after,
+                  flow.sb.compared,
+                  offered_in_reset
+                  ));
+  endtask
+
   task hang_watch();
     while (flow.now() < limit_cycles) @(flow.mon.stepped);
     nbf_log::error($sformatf("test still running after %0d cycles", limit_cycles));
@@ -411,6 +598,7 @@ class nbf_flowpair_test;
 
   task run();
     fork
+      follow_reset();
       flow.mon.run();
       flow.sink.run();
       flow.apb.idle();

@@ -8,8 +8,9 @@ interface nbf_pair_if (
   logic sample;
   logic sync;
   logic inhibit;
-  // Some element at positive or negative
+  // Some element at positive or negative, and some element clamped
   logic drive;
+  logic clamp;
 
   clocking cb @(posedge clk);
     default input #1step output #1;

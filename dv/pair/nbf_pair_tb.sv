@@ -19,7 +19,10 @@ module nbf_pair_tb;
   logic clk = 1'b0;
   always #5.208 clk = ~clk;
 
+  // The transmit block has a reset of its own, which follows the receive block's except when
+  // a test resets it alone. Its AXI memory is reset with it.
   nbf_ctl_if ctl (clk);
+  nbf_ctl_if tx_ctl (clk);
   nbf_adc_if adc (clk);
   nbf_apb_if rx_apb (
       clk,
@@ -27,7 +30,7 @@ module nbf_pair_tb;
   );
   nbf_apb_if tx_apb (
       clk,
-      ctl.block_rst_n
+      tx_ctl.block_rst_n
   );
   nbf_axi_if rx_axi (
       clk,
@@ -35,7 +38,7 @@ module nbf_pair_tb;
   );
   nbf_axi_if tx_axi (
       clk,
-      ctl.block_rst_n
+      tx_ctl.block_rst_n
   );
   nbf_axis_if axis (
       clk,
@@ -45,6 +48,7 @@ module nbf_pair_tb;
       clk,
       ctl.block_rst_n
   );
+  nbf_edge_if tx_edges (clk);
 
   logic [TxNch-1:0] tx_pos;
   logic [TxNch-1:0] tx_neg;
@@ -53,12 +57,35 @@ module nbf_pair_tb;
   // The transmit block sees the receive block's sample grid
   assign pair.sample = adc.adc_valid[0];
   assign pair.drive  = |(tx_pos | tx_neg);
+  assign pair.clamp  = |tx_clamp;
+
+  // Every transmit output that clocked logic samples, against the clock edges. APB read data
+  // and pslverr follow the APB inputs.
+  assign tx_edges.watched = 256'({
+    pair.rx_trig,
+    pair.rx_skip,
+    tx_apb.prdata,
+    tx_apb.pready,
+    tx_apb.pslverr,
+    tx_apb.irq,
+    tx_axi.araddr,
+    tx_axi.arlen,
+    tx_axi.arsize,
+    tx_axi.arburst,
+    tx_axi.arid,
+    tx_axi.arvalid,
+    tx_axi.rready
+  });
+  assign tx_edges.inputs = 64'({
+    tx_apb.psel, tx_apb.penable, tx_apb.pwrite, tx_apb.paddr, tx_apb.pstrb, tx_apb.pprot
+  });
+  initial tx_edges.name = "transmit block";
 
   nbf_tx_top #(
       .NCH(TxNch)
   ) u_tx (
       .clk_i          (clk),
-      .rst_ni         (ctl.rst_n),
+      .rst_ni         (tx_ctl.rst_n),
       .tx_pos_o       (tx_pos),
       .tx_neg_o       (tx_neg),
       .tx_clamp_o     (tx_clamp),
@@ -140,6 +167,15 @@ module nbf_pair_tb;
   else nbf_log::error("pair: an element drives both polarities");
 
   initial ctl.cycle = 0;
+  initial tx_ctl.cycle = 0;
+
+  // The edge check starts once both blocks have left the reset of time 0
+  initial begin
+    tx_edges.on = 1'b0;
+    @(posedge clk);
+    wait (ctl.block_rst_n === 1'b1 && tx_ctl.block_rst_n === 1'b1);
+    tx_edges.on = 1'b1;
+  end
 
   initial begin
     string test;
@@ -151,11 +187,12 @@ module nbf_pair_tb;
     nbf_log::seed = seed;
     $display("Running %s seed %0d, receive %0d channels %0d beams, transmit %0d elements", test,
              seed, RxNch, RxNbeam, TxNch);
-    tests = new(ctl, adc, rx_apb, tx_apb, rx_axi, tx_axi, axis, pair, test, seed, TxNch);
+    tests = new(ctl, tx_ctl, adc, rx_apb, tx_apb, rx_axi, tx_axi, axis, pair, tx_edges, test, seed,
+                TxNch);
     if ($test$plusargs("VERBOSE")) tests.mon.verbose = 1'b1;
     tests.plant = $test$plusargs("PLANT");
     void'($value$plusargs("ERROR_LIMIT=%d", nbf_log::limit));
-    if (test != "pair_frame") begin
+    if (test != "pair_frame" && test != "tx_reset") begin
       nbf_log::error($sformatf("unknown test %s", test));
       tests.finish();
     end

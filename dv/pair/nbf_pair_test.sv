@@ -9,6 +9,11 @@ class nbf_pair_test;
   localparam bit [1:0] Slverr = 2'b10;
 
   virtual nbf_ctl_if ctl;
+  virtual nbf_ctl_if tx_ctl;
+  virtual nbf_pair_if pair;
+  virtual nbf_apb_if tx_apb_vif;
+  virtual nbf_axi_if tx_axi_vif;
+  virtual nbf_edge_if tx_edges;
   string name;
   int seed;
   int tx_nch;
@@ -73,12 +78,34 @@ class nbf_pair_test;
   int compared;
   nbf_stim stim;
 
-  function new(virtual nbf_ctl_if ctl, virtual nbf_adc_if adc_vif, virtual nbf_apb_if rx_apb_vif,
-               virtual nbf_apb_if tx_apb_vif, virtual nbf_axi_if rx_axi_vif,
-               virtual nbf_axi_if tx_axi_vif, virtual nbf_axis_if axis_vif,
-               virtual nbf_pair_if pair_vif, string name, int seed, int tx_nch);
+  // Reset of the transmit block alone: after reset_after triggers, rst_ni falls reset_ns after
+  // a clock edge, in the cycle of the next trigger (ResetAtTrigger, moved by reset_offset), in a
+  // cycle in which an element of the next event drives (ResetInPulse) or anywhere in the slot
+  // before that trigger (ResetInSlot), and it stays low for reset_cycles cycles
+  localparam int ResetAtTrigger = 0;
+  localparam int ResetInPulse = 1;
+  localparam int ResetInSlot = 2;
+  int reset_kind;
+  int reset_after;
+  int reset_offset;
+  real reset_ns;
+  int reset_cycles;
+  longint reset_fall = -1;
+  longint reset_rise = -1;
+  int triggers_before;
+
+  function new(virtual nbf_ctl_if ctl, virtual nbf_ctl_if tx_ctl, virtual nbf_adc_if adc_vif,
+               virtual nbf_apb_if rx_apb_vif, virtual nbf_apb_if tx_apb_vif,
+               virtual nbf_axi_if rx_axi_vif, virtual nbf_axi_if tx_axi_vif,
+               virtual nbf_axis_if axis_vif, virtual nbf_pair_if pair_vif,
+               virtual nbf_edge_if tx_edges, string name, int seed, int tx_nch);
     nbf_rng mem_rng = new(longint'(seed) + 1);
     this.ctl = ctl;
+    this.tx_ctl = tx_ctl;
+    this.pair = pair_vif;
+    this.tx_apb_vif = tx_apb_vif;
+    this.tx_axi_vif = tx_axi_vif;
+    this.tx_edges = tx_edges;
     this.name = name;
     this.seed = seed;
     this.tx_nch = tx_nch;
@@ -283,8 +310,10 @@ class nbf_pair_test;
 
   task reset();
     ctl.rst_n = 1'b1;
+    tx_ctl.rst_n = 1'b1;
     #1;
     ctl.rst_n = 1'b0;
+    tx_ctl.rst_n = 1'b0;
     fork
       adc.run();
       rx_mem.run();
@@ -296,6 +325,7 @@ class nbf_pair_test;
     repeat (5) @(posedge ctl.clk);
     #1;
     ctl.rst_n = 1'b1;
+    tx_ctl.rst_n = 1'b1;
     repeat (4) @(ctl.cb);
   endtask
 
@@ -312,6 +342,14 @@ class nbf_pair_test;
     tx_apb.write(TxFrameStride, tx_stride[seg]);
     tx_apb.write(TxFrameEvents, 32'(events[seg]));
     tx_apb.write(TxFrameRepeat, seg == 0 || stop_last ? 32'd0 : 32'd1);
+  endtask
+
+  task tx_settings();
+    tx_apb.write(TxT0Offset, 32'(t0_offset));
+    tx_apb.write(TxFallback, 32'(fallback));
+    tx_apb.write(TxSyncTimeout, 32'(sync_timeout));
+    tx_apb.write(TxRxTrigDefault, 32'd1);
+    tx_apb.write(TxAbortClamp, 32'(abort_clamp));
   endtask
 
   task start_frames();
@@ -333,11 +371,7 @@ class nbf_pair_test;
     end while (status[1:0] != 2'b11 && polls < 64);
     if (status[1:0] != 2'b11) nbf_log::error("receive block not locked with a frame active");
 
-    tx_apb.write(TxT0Offset, 32'(t0_offset));
-    tx_apb.write(TxFallback, 32'(fallback));
-    tx_apb.write(TxSyncTimeout, 32'(sync_timeout));
-    tx_apb.write(TxRxTrigDefault, 32'd1);
-    tx_apb.write(TxAbortClamp, 32'(abort_clamp));
+    tx_settings();
     tx_frame(0);
     tx_apb.write(TxCtrl, 32'h3 | (32'(align) << 5));
   endtask
@@ -499,6 +533,10 @@ class nbf_pair_test;
   endtask
 
   task run();
+    if (name == "tx_reset") begin
+      run_tx_reset();
+      return;
+    end
     plan();
     load();
     reset();
@@ -752,6 +790,247 @@ class nbf_pair_test;
                   counts[1],
                   lines,
                   rec_frame.size(),
+                  compared
+                  ));
+  endtask
+
+  // Reset of the transmit block alone
+
+  function void plan_tx_reset();
+    string kinds[3] = '{"at a trigger", "in a pulse", "in a slot"};
+    t0_offset = rng.range(0, 400);
+    events[0] = rng.range(4, 6);
+    lengths[0] = rng.range(900, 1100);
+    for (int k = 0; k < events[0]; k++) begin
+      ev[0][k] = new();
+      ev[0][k].interval = rng.range(2400, 2800);
+      ev[0][k].random_wave(rng, tx_nch);
+    end
+    reset_after = rng.range(2, events[0] + 1);
+    reset_kind = rng.range(ResetAtTrigger, ResetInSlot);
+    reset_offset = reset_kind == ResetAtTrigger ? rng.range(-2, 1) : 0;
+    // Away from both clock edges and from the APB drives 1 ns after an edge. A fall in a pulse
+    // comes after the check of the pulsers in the middle of its cycle.
+    if (reset_kind != ResetInPulse && rng.chance(50)) reset_ns = 1.5 + 0.25 * real'(rng.range(0, 12));
+    else reset_ns = 6.0 + 0.25 * real'(rng.range(0, 14));
+    reset_cycles = rng.range(4, 20);
+    nbf_log::info($sformatf(
+                  "%0d events, T0_OFFSET %0d, transmit rst_ni falls %s after %0d triggers (offset %0d), %0.2f ns after the edge, for %0d cycles",
+                  events[0],
+                  t0_offset,
+                  kinds[reset_kind],
+                  reset_after,
+                  reset_offset,
+                  reset_ns,
+                  reset_cycles
+                  ));
+  endfunction
+
+  // Transmit outputs in the middle of every cycle from the fall of rst_ni to the first cycle out
+  // of reset. The block runs on until the third edge after the fall, its outputs are low from
+  // there to the third edge after the rise, and the pulsers are low from the fall itself.
+  task watch_tx_reset();
+    forever begin
+      longint c;
+      longint k;
+      bit in_reset;
+      @(negedge ctl.clk);
+      c = mon.cycle;
+      k = c - reset_fall;
+      in_reset = k >= 3 && (reset_rise < 0 || c < reset_rise + 3);
+      if ((pair.drive !== 1'b0 || pair.clamp !== 1'b0) && (tx_ctl.rst_n !== 1'b1 || in_reset))
+        nbf_log::error($sformatf("pair: pulser output high in cycle %0d of the transmit reset", k));
+      if (in_reset) begin
+        if (tx_ctl.block_rst_n !== 1'b0)
+          nbf_log::error($sformatf("pair: reset model not in reset in cycle %0d", k));
+        if (pair.rx_trig !== 1'b0 || pair.rx_skip !== 1'b0 || tx_apb_vif.pready !== 1'b0 ||
+            tx_apb_vif.irq !== 1'b0 || tx_axi_vif.arvalid !== 1'b0 || tx_axi_vif.rready !== 1'b0)
+          nbf_log::error($sformatf(
+                         "pair: transmit output high in cycle %0d of its reset: trig %b skip %b pready %b irq %b arvalid %b rready %b",
+                         k,
+                         pair.rx_trig,
+                         pair.rx_skip,
+                         tx_apb_vif.pready,
+                         tx_apb_vif.irq,
+                         tx_axi_vif.arvalid,
+                         tx_axi_vif.rready
+                         ));
+        else compared++;
+      end else if (tx_apb_vif.pready !== 1'b1 || tx_axi_vif.rready !== 1'b1 ||
+                   tx_ctl.block_rst_n !== 1'b1) begin
+        string when = k < 3 ? "after the fall of rst_ni" : "out of reset";
+        nbf_log::error($sformatf(
+                       "pair: transmit block not running in cycle %0d %s: pready %b rready %b",
+                       k,
+                       when,
+                       tx_apb_vif.pready,
+                       tx_axi_vif.rready
+                       ));
+      end else begin
+        compared++;
+      end
+      if (reset_rise >= 0 && c >= reset_rise + 3) break;
+    end
+  endtask
+
+  task reset_transmit();
+    longint due;
+    longint target;
+    int n = reset_after;
+    int interval;
+    bit driving;
+    while (mon.pulse_at.size() < n && mon.cycle < limit_cycles) @(mon.tick);
+    interval = ev[0][(n-1)%events[0]].interval;
+    due = mon.pulse_at[n-1] + interval;
+    case (reset_kind)
+      ResetAtTrigger: target = due + reset_offset;
+      ResetInPulse: target = due - t0_offset;
+      default: target = due - rng.range(200, interval - 200);
+    endcase
+    while (mon.cycle < target) @(mon.tick);
+
+    // A fall in a pulse waits for a cycle in which an element drives
+    if (reset_kind == ResetInPulse) begin
+      driving = 1'b0;
+      while (!driving && mon.cycle < target + 400) begin
+        #5.5;
+        driving = pair.drive === 1'b1 || pair.clamp === 1'b1;
+        if (!driving) @(mon.tick);
+      end
+      if (!driving) nbf_log::error("pair: no element drove in the event chosen for the reset");
+      #(reset_ns - 5.5);
+    end else begin
+      #(reset_ns);
+    end
+    reset_fall = mon.cycle;
+    triggers_before = mon.pulse_at.size();
+    if (reset_kind == ResetAtTrigger && reset_offset == 0 && pair.rx_trig !== 1'b1)
+      nbf_log::error($sformatf("pair: no trigger in cycle %0d of the reset", reset_fall));
+    tx_ctl.rst_n = 1'b0;
+    nbf_log::info($sformatf("transmit rst_ni falls in cycle %0d, trigger %b, pulsers %b", reset_fall,
+                            pair.rx_trig, pair.drive || pair.clamp));
+    fork
+      watch_tx_reset();
+    join_none
+    #0.001;
+    if (pair.drive !== 1'b0 || pair.clamp !== 1'b0)
+      nbf_log::error("pair: pulser output still high after the fall of transmit rst_ni");
+
+    repeat (reset_cycles) @(mon.tick);
+    #(reset_ns);
+    reset_rise = mon.cycle;
+    tx_ctl.rst_n = 1'b1;
+    while (mon.cycle < reset_rise + 4) @(mon.tick);
+  endtask
+
+  // The transmit block plays its frame once more after the receive line in flight has ended
+  task restart_transmit(output int first);
+    longint quiet = mon.pulse_at.size() > 0 ? mon.pulse_at[$] : mon.cycle;
+    quiet += 2 * longint'(lengths[0] + Lag + Gap) + 100;
+    while (mon.cycle < quiet) @(mon.tick);
+    first = mon.pulse_at.size();
+    tx_settings();
+    tx_apb.write(TxFrameBase, tx_base[0]);
+    tx_apb.write(TxFrameStride, tx_stride[0]);
+    tx_apb.write(TxFrameEvents, 32'(events[0]));
+    tx_apb.write(TxFrameRepeat, 32'd1);
+    tx_apb.write(TxCtrl, 32'h3);
+  endtask
+
+  task run_tx_reset();
+    int first;
+    longint deadline;
+    plan_tx_reset();
+    load();
+    reset();
+    fork
+      hang_watch();
+    join_none
+    start_frames();
+    fork
+      poll_log();
+    join_none
+    reset_transmit();
+    restart_transmit(first);
+    deadline = mon.cycle + longint'(events[0] + 2) * 2800 + 2000;
+    while (mon.pulse_at.size() < first + events[0] && mon.cycle < deadline) @(mon.tick);
+    settle();
+    check_tx_reset(first);
+    finish();
+  endtask
+
+  task check_tx_reset(int first);
+    int pulses = mon.pulse_at.size();
+    int lines = mon.eol_word.size();
+    bit [31:0] value;
+
+    // Triggers: every one clean, none while the transmit block is in reset, and the frame played
+    // once after the restart
+    if (triggers_before < reset_after)
+      nbf_log::error($sformatf("%0d triggers before the reset, planned %0d", triggers_before,
+                               reset_after));
+    if (pulses != first + events[0])
+      nbf_log::error($sformatf("%0d triggers after the restart, expected %0d", pulses - first,
+                               events[0]));
+    foreach (mon.pulse_at[i]) begin
+      if (mon.pulse_skip[i])
+        nbf_log::error($sformatf("trigger %0d in cycle %0d with rx_skip_o", i, mon.pulse_at[i]));
+      if (mon.pulse_at[i] >= reset_fall + 3 && mon.pulse_at[i] < reset_rise + 3)
+        nbf_log::error($sformatf("trigger %0d in cycle %0d, while the transmit block is in reset",
+                                 i, mon.pulse_at[i]));
+    end
+
+    // One clean line per trigger, in order, each against the receive model. Line i takes table
+    // i mod the frame's line count.
+    slots.delete();
+    for (int i = 0; i < pulses; i++) begin
+      nbf_pair_slot s = new();
+      s.segment = 0;
+      s.index = i % events[0];
+      s.ev = ev[0][s.index];
+      s.length = lengths[0];
+      slots.push_back(s);
+    end
+    if (lines != pulses)
+      nbf_log::error($sformatf("%0d end-of-line beats for %0d receive triggers", lines, pulses));
+    check_lines(pulses);
+    for (int i = 0; i < lines; i++) begin
+      bit [63:0] w = mon.eol_word[i];
+      if (w[15:0] != 16'(i) || w[47:32] != 16'd0 || int'(w[30:16]) != lengths[0] ||
+          mon.eol_data[i] != lengths[0])
+        nbf_log::error($sformatf(
+                       "line %0d: end-of-line word 0x%016h with %0d data beats seen, expected line %0d, no flag, %0d beats",
+                       i,
+                       w,
+                       mon.eol_data[i],
+                       i,
+                       lengths[0]
+                       ));
+      else compared++;
+    end
+
+    // Counters and logs of both blocks. The transmit counters restarted with its reset.
+    if (rec_frame.size() != 0 || rx_rec_line.size() != 0)
+      nbf_log::error($sformatf("%0d transmit and %0d receive error log entries", rec_frame.size(),
+                               rx_rec_line.size()));
+    check_counter(tx_apb, TxCntBase, events[0], "transmit CNT_FIRED");
+    check_counter(tx_apb, TxCntBase + 12'h4, 0, "transmit CNT_SKIPPED");
+    check_counter(rx_apb, RegCntBase, pulses, "receive CNT_LINES");
+    check_counter(rx_apb, RegCntBase + 12'h4, 0, "receive CNT_DAMAGED");
+    tx_apb.read(TxStatus, value);
+    if (value[0]) nbf_log::error("transmit frame still running at the end");
+    tx_apb.read(TxIrqStatus, value);
+    if (!value[0]) nbf_log::error("transmit FRAME_DONE not set at the end");
+    rx_apb.read(RegStatus, value);
+    if (value[2]) nbf_log::error("receive block still busy at the end");
+    if (tx_edges.changes == 0) nbf_log::error("no transmit output change seen by the edge check");
+    nbf_log::info($sformatf(
+                  "PAIR %0d triggers (%0d before the reset), %0d lines, %0d transmit output changes, %0d between edges, %0d checks",
+                  pulses,
+                  triggers_before,
+                  lines,
+                  tx_edges.changes,
+                  tx_edges.off_edge,
                   compared
                   ));
   endtask

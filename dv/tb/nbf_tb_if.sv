@@ -186,3 +186,56 @@ interface nbf_probe_if (
     input line_queue_count;
   endclocking
 endinterface
+
+// Changes of a block's outputs, which must fall on a rising clock edge, or on a change of an
+// input for the outputs that follow inputs through logic (APB read data follows psel). In a
+// zero-delay simulation an output that follows an asynchronous reset changes between edges.
+interface nbf_edge_if (
+    input logic clk
+);
+  logic on;
+  logic [255:0] watched;
+  logic [63:0] inputs;
+  string name = "block";
+  int changes;
+  int off_edge;
+  realtime edge_at;
+  realtime input_at[$];
+  realtime changed_at[$];
+  logic [255:0] changed_bits[$];
+  logic [255:0] last_value;
+
+  always @(inputs) input_at.push_back($realtime);
+  always @(watched) begin
+    if (on === 1'b1) begin
+      changed_at.push_back($realtime);
+      changed_bits.push_back(watched ^ last_value);
+    end
+    last_value = watched;
+  end
+
+  // A change is judged at the next edge, once every input change of its instant is recorded
+  always @(posedge clk) begin
+    foreach (changed_at[k]) begin
+      bit excused;
+      excused = changed_at[k] == $realtime || changed_at[k] == edge_at;
+      foreach (input_at[j]) if (input_at[j] == changed_at[k]) excused = 1'b1;
+      changes++;
+      if (!excused) begin
+        off_edge++;
+        nbf_tb_pkg::nbf_log::error($sformatf(
+                                   "%s: outputs 0x%0h changed at %0.3f ns, between the edges at %0.3f and %0.3f ns",
+                                   name,
+                                   changed_bits[k],
+                                   changed_at[k],
+                                   edge_at,
+                                   $realtime
+                                   ));
+      end
+    end
+    changed_at.delete();
+    changed_bits.delete();
+    input_at.delete();
+    edge_at = $realtime;
+  end
+endinterface

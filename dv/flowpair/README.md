@@ -1,9 +1,10 @@
 # Receive and processor pairing testbench
 
 This testbench runs the receive beamformer `nbf_top` and the I/Q and color-flow
-processor `nbf_flow_top` on one 96 MHz clock and one reset, with the receive
-output stream `m_axis_*` wired straight to the processor's `s_axis_*`, as the
-two blocks sit together in the scanner. Both are built small: 16 receive
+processor `nbf_flow_top` on one 96 MHz clock, with the receive output stream
+`m_axis_*` wired straight to the processor's `s_axis_*`, as the two blocks
+sit together in the scanner. The processor's reset follows the receive
+block's, except in the tests that reset one block alone. Both are built small: 16 receive
 channels with 2 beams, and a processor with `NBEAM` 2.
 
 The receive block is driven by the environment of its own testbench
@@ -49,6 +50,21 @@ the first processed line takes.
 | `packet_frame` | 1 to 3 I/Q lines and 2 or 3 packets of ensemble 4, 1 or 2 beams, `D` of 2, 4 or 8, 1 to 3 wall filter taps, a range average of 1, 2 or 4, and a color window that ends inside the line. `FRAME_ORIGIN` is drawn, so the first processed line often lands inside a packet, which then gives a `PACKET_DAMAGED` flow line. A clean flow line and a clean I/Q line are required. |
 | `damaged_member` | as `packet_frame`, with the table CRC of a middle member of a packet in the second frame and of an I/Q line of the first frame broken. Both receive lines end with `TABLE_CRC` and no data, so the I/Q line passes the flag on with no data beat, and the packet's flow line carries `TABLE_CRC` with `MEMBER_INVALID` and `SHORT_MEMBER` and no depth. |
 | `output_backpressure` | as `packet_frame` with 2 beams, `D` of 2 or 4 and flow lines of at least 80 beats. The output is ready 35 to 60 % of the cycles, and four stall windows are placed, two of them across the whole output of a packet's last member, whose flow line does not fit in the output FIFO. The processor must then hold the link, and the run fails when it never does. A hold longer than the receive FIFO can cover makes the receive block cut its line (`TRUNCATED`), which the receive checks allow here, and that line is a short member for the processor. |
+| `flow_reset` | as `packet_frame`, and the processor's `rst_ni` falls alone inside a link line of the second frame, after 1 to L/2 of its data beats, 1.5 to 4.5 or 6 to 9.5 ns after a clock edge, for 4 to 20 cycles. The processor is then set up and enabled again as at the start. The receive line held meanwhile may be cut (`TRUNCATED`). The line mapping does not follow the lines lost in the reset, so this test leaves the output lines to the processor model, and requires output lines after the reset and a beat offered on the link while the processor was in reset. |
+| `rx_reset` | as `packet_frame`, and the receive block's `rst_ni` falls alone in the same way. The receive block stays idle after it, so the link lines are those that ended before the reset, and the line cut by it never ends. The mapping, the counters and the model check the processor on those lines. |
+
+In both reset tests the processor's `rst_ni` is driven by the test, and the
+interface `nbf_edge_if` records every change of the outputs of each block
+that the other block or an APB master samples (the stream handshakes and
+data, the APB outputs and, for the receive block, the AXI read master). A
+zero-delay simulation shows an output that follows an asynchronous reset as a
+change between clock edges, so the run fails on any change that does not
+fall on a rising clock edge. APB read data and `pslverr_o` may also change
+with the APB inputs. The test also checks, in the middle of every cycle, that
+the block in reset runs on in the two cycles after the fall of its `rst_ni`
+and that its sampled outputs are low from the third until the third cycle
+after the rise, and the testbench asserts that no beat crosses the link while
+either block is in reset.
 
 ## Running
 

@@ -68,6 +68,37 @@ The interface `nbf_pair_if` also asserts that `rx_skip_o` is never high
 without `rx_trig_o` and that the trigger lasts one cycle, and the testbench
 asserts that no element drives both polarities.
 
+## Reset of the transmit block alone
+
+The transmit block has a reset of its own, which follows the receive block's
+at the start, and its AXI memory is reset with it. In `tx_reset` the
+transmit block plays a clean internal-mode frame of 4 to 6 events, repeated,
+while the receive block takes one line per trigger. After 2 to 7 triggers its
+`rst_ni` falls 1.5 to 4.5 or 6 to 9.5 ns after a clock edge, away from the
+APB drives 1 ns after the edge: in the cycle of the next trigger or up to two
+cycles around it, in a cycle in which an element of the next event drives, or
+anywhere in the slot before that trigger. It stays low for 4 to 20 cycles.
+Once the receive line in flight has ended, the transmit block is set up again
+and plays the frame once. An error log is popped every 600 cycles throughout,
+so APB accesses also meet the reset.
+
+A zero-delay simulation shows an output that follows an asynchronous reset as
+a change between clock edges, which is what tears a neighbour's flops in
+silicon. The interface `nbf_edge_if` therefore records every change of the
+transmit outputs that clocked logic samples (`rx_trig_o`, `rx_skip_o`, the
+APB outputs and the AXI read master's outputs) and fails the run on any that
+does not fall on a rising clock edge. APB read data and `pslverr_o` may also
+change with the APB inputs.
+
+| Check | Expected |
+| --- | --- |
+| edges | no transmit output change between clock edges, from the end of the first reset to the end of the run |
+| pulsers | low 1 ps after the fall of `rst_ni` and in every cycle until the block leaves reset |
+| reset timing | `pready_o` and `m_axi_rready_o` high in the two cycles after the fall, and from the third every sampled output low until the third cycle after the rise |
+| triggers | none while the block is in reset, every one without `rx_skip_o`, and the frame's events once after the restart |
+| receive lines | one clean line per trigger, in order, each bit-exact against the receive model with table `i mod` the event count |
+| counters | transmit `CNT_FIRED` equal to the events after the restart, receive `CNT_LINES` equal to the triggers, nothing damaged or logged |
+
 ## Running
 
 ```
@@ -80,7 +111,8 @@ Each size named in the list is built once. A single test runs from
 with `../tx64/Vnbf_pair_tb` at 64 transmit elements. `+VERBOSE` logs every
 trigger and end-of-line beat. The plan is printed at the start of each run.
 `+PLANT` expects slot 0 to be skipped for an inhibit that is never driven, so
-the run must fail.
+the run must fail. `+TEST=tx_reset` runs the reset of the transmit block
+alone.
 The runner lets a failing RTL assertion log its error and carry on, so that
 the run still reaches its checks, and then counts the test as failed. Tests
 that fail against the design are listed with their reasons in
