@@ -41,21 +41,32 @@ must give the same output beats, bit for bit and in the same order.
 Clock and reset
 ---------------
 
-The block has one clock ``clk_i`` at 96 MHz and one asynchronous active-low
-reset ``rst_ni``. The release of ``rst_ni`` is synchronized inside the block
-by two flops and retimed by one more flop at the entry of every unit, so the
-internal reset ends on the third rising edge of ``clk_i`` after ``rst_ni``
-rises, on the same edge in every unit. The cycle after that edge is the first
+The block has one clock ``clk_i`` at 96 MHz and one active-low reset
+``rst_ni``, which may change at any time. Inside the block ``rst_ni`` is
+sampled by two flops and retimed by one more flop at the entry of every unit,
+so the internal reset is asserted on the third rising edge of ``clk_i`` after
+``rst_ni`` falls and ends on the third rising edge after it rises, on the same
+edge in every unit. Both reach the ports on a clock edge, so a source, a sink
+or an APB master that keeps running while the block is reset alone sees no
+port change between edges. The cycle after the release edge is the first
 cycle out of reset. Reset clears every control register, both FIFOs and the
-register file to the values given below. While the internal reset is
-asserted:
+register file to the values given below.
+
+When ``rst_ni`` falls in cycle ``f``, the block runs on normally through cycle
+``f + 2``, and from cycle ``f + 3`` until the internal reset ends:
 
 - ``s_axis_tready_o`` is low, so no input beat is taken,
-- ``m_axis_tvalid_o`` is low, so no output beat is offered,
-- ``pready_o`` is low, so an APB access started during or right after reset
-  is held in wait states until the internal reset ends and then completes
-  normally,
+- ``m_axis_tvalid_o`` is low, and with it ``m_axis_tlast_o`` and
+  ``m_axis_tuser_o``, so no output beat is offered,
+- ``pready_o`` is low and ``prdata_o`` and ``pslverr_o`` are 0, so an APB
+  access whose access phase falls in the reset is held in wait states until
+  the internal reset ends and then completes normally,
 - ``irq_o`` is low.
+
+A fall close to an edge can be taken one cycle later. The clock must run
+while ``rst_ni`` is low, and ``rst_ni`` must stay low for at least two
+cycles. After power-up the outputs are undefined until the third rising edge
+with ``rst_ni`` low.
 
 The block is often reset while its source keeps streaming. Beats in the
 input FIFO and every line in flight are then lost without a record, and the
@@ -664,8 +675,8 @@ Special cases
    * - ``ENABLE`` cleared inside a packet
      - the line in progress ends normally, the packet is lost and counted
    * - reset of the block alone
-     - streams idle at once, then discard through the first end-of-line beat
-       and align from its number
+     - streams idle from the third cycle after ``rst_ni`` falls, then discard
+       through the first end-of-line beat and align from its number
 
 Meetings in one cycle
 ---------------------

@@ -54,23 +54,35 @@ used for layout and for fast tests.
 Clock, reset and the sample period
 ----------------------------------
 
-The block has one clock ``clk_i`` at 96 MHz and one asynchronous active-low
-reset ``rst_ni``. The release of ``rst_ni`` is synchronized inside the block
-by two flops and retimed by one more flop at the entry of every unit, so the
-internal reset ends on the third rising edge of ``clk_i`` after ``rst_ni``
-rises, on the same edge in every unit. The cycle after that edge is the first
-cycle out of reset: an APB access held across the release completes in it,
-and ``m_axi_rready_o`` is high in it. Reset clears every control register, every queue and the
+The block has one clock ``clk_i`` at 96 MHz and one active-low reset
+``rst_ni``, which may change at any time. Inside the block ``rst_ni`` is
+sampled by two flops and retimed by one more flop at the entry of every unit,
+so the internal reset is asserted on the third rising edge of ``clk_i`` after
+``rst_ni`` falls and ends on the third rising edge after it rises, on the same
+edge in every unit. Both reach the ports on a clock edge, so a neighbour that
+keeps running while the block is reset alone sees no port change between
+edges. The cycle after the release edge is the first cycle out of reset: an
+APB access held across the release completes in it, and ``m_axi_rready_o`` is
+high in it. Reset clears every control register, every queue and the
 register file to the values given below. Because there is one clock domain, a
-reset always resets the whole block. While the internal reset is asserted:
+reset always resets the whole block.
+
+When ``rst_ni`` falls in cycle ``f``, the block runs on normally through cycle
+``f + 2``, and from cycle ``f + 3`` until the internal reset ends:
 
 - ``m_axi_arvalid_o`` and ``m_axi_rready_o`` are low, so no read is issued or
   accepted,
-- ``m_axis_tvalid_o`` is low,
-- ``pready_o`` is low, so an APB access started during or right after reset is
-  held in wait states until the internal reset ends and then completes
-  normally,
+- ``m_axis_tvalid_o`` is low, and with it ``m_axis_tlast_o`` and
+  ``m_axis_tuser_o``,
+- ``pready_o`` is low and ``prdata_o`` and ``pslverr_o`` are 0, so an APB
+  access whose access phase falls in the reset is held in wait states until
+  the internal reset ends and then completes normally,
 - ADC words and triggers are ignored, and ``irq_o`` is low.
+
+A fall close to an edge can be taken one cycle later. The clock must run
+while ``rst_ni`` is low, and ``rst_ni`` must stay low for at least two
+cycles. After power-up the outputs are undefined until the third rising edge
+with ``rst_ni`` low.
 
 The AXI slave must be reset together with the block. Read data of a burst
 issued before the reset is never accepted after it.

@@ -114,17 +114,36 @@ testbench drives them. A real asynchronous edge can land one cycle later.
 Reset
 -----
 
-The release of ``rst_ni`` is synchronized inside the block by two flops and
-retimed by one more flop at the entry of every unit and of the ``sync_i`` and
-``inhibit_i`` synchronizers, so the internal reset ends on the third rising
-edge of ``clk_i`` after ``rst_ni`` rises, on the same edge everywhere. The
-internal reset is asserted as soon as ``rst_ni`` falls, without waiting for a
-clock. While it is asserted:
+Inside the block ``rst_ni`` is sampled by two flops and retimed by one more
+flop at the entry of every unit and of the ``sync_i`` and ``inhibit_i``
+synchronizers, so the internal reset is asserted on the third rising edge of
+``clk_i`` after ``rst_ni`` falls and ends on the third rising edge after it
+rises, on the same edge everywhere. The receive beamformer and an APB master
+that keep running while this block is reset alone therefore see its outputs
+change only on clock edges. The pulser outputs are the exception. They drive
+the high-voltage pulsers, not clocked logic, so their flops are cleared as
+soon as ``rst_ni`` falls, without waiting for a clock, and leave reset with
+the rest of the block.
 
-- every ``tx_pos_o``, ``tx_neg_o`` and ``tx_clamp_o`` is low, and so are
-  ``rx_trig_o``, ``rx_skip_o`` and ``irq_o``,
-- ``pready_o`` is low, so no APB access completes,
-- ``m_axi_arvalid_o`` and ``m_axi_rready_o`` are low.
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Low when ``rst_ni`` falls in cycle ``f``
+   * - ``tx_pos_o``, ``tx_neg_o``, ``tx_clamp_o``
+     - at once, within cycle ``f``
+   * - ``rx_trig_o``, ``rx_skip_o``, ``irq_o``, ``m_axi_arvalid_o``,
+       ``m_axi_rready_o``, ``pready_o`` (``prdata_o`` and ``pslverr_o`` 0)
+     - from cycle ``f + 3``
+
+All of them stay low until the internal reset ends, so no APB access
+completes and no read is issued or accepted. Through cycle ``f + 2`` the rest
+of the block runs on, and a receive trigger due in those cycles is still sent
+although the pulse of its event may have been cut short. A fall close to an
+edge can be taken one cycle later. The clock must run while ``rst_ni`` is
+low, and ``rst_ni`` must stay low for at least two cycles. After power-up the
+pulser outputs are low as soon as ``rst_ni`` is low, and the other outputs are
+undefined until the third rising edge with ``rst_ni`` low.
 
 When ``rst_ni`` rises in cycle ``r``, cycle ``r + 3`` is the first cycle out
 of reset. In it ``m_axi_rready_o`` is high, an APB access phase completes

@@ -101,7 +101,8 @@ beamformer.
   an external sync with a timeout, and `ALIGN` to keep every slot on the ADC
   sample grid.
 - Output stage with an interlock: positive and negative never together and
-  never in consecutive cycles, every output from a flop, low in reset.
+  never in consecutive cycles, every output from a flop, low as soon as
+  `rst_ni` falls.
 - Inhibit, `ABORT` and `ENABLE` cleared stop every element within 4 cycles
   (an abort clamp of up to 63 cycles for the elements that were playing), and
   the sequencer never fires into an array that still clamps.
@@ -268,7 +269,7 @@ synthesis nor the gate-level check has run on that RTL.
 | Shortest interval at 64-cycle read latency | 0 `NOT_READY` in 64 slots of 256 cycles (target: every event fires at its interval) | `make test-tx` (`min_interval`) |
 | First level at `FireLatency + delay`, receive trigger at `FireLatency + T0_OFFSET` | exact in every cycle of every test, delays 0 to 8,191 and waveforms up to 32 steps of 63 cycles | `make test-tx` (`longest_delay`, `longest_wave`) |
 | Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
-| Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks, a slot skipped for `BUSY`, a `STOP` | 9 runs (8 at 16 elements, one at 64), every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated, every end-of-line beat exact and every line's data bit-exact against the receive beamformer's reference model | `make test-pair` |
+| Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks, a slot skipped for `BUSY`, a `STOP`, and a reset of the transmit block alone with `rst_ni` falling between clock edges | 15 runs (13 at 16 elements, two at 64), every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated, every end-of-line beat exact and every line's data bit-exact against the receive beamformer's reference model. In every run no transmit output that clocked logic samples changes between clock edges, and the reset runs assert `rst_ni` in mid-period, which is how a zero-delay simulation shows a reset tearing its neighbour. No reset-domain check was run | `make test-pair` |
 | Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (165 of 165) and 98.9 % of branches (269 of 272) over the 62 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
 | Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` unbounded by k-induction for any effective frame settings (one record per slot in order, fire only with a good head entry of the slot's own event and never into a clamping array, one trigger per slot with the receive flag, progress), `tx_fetch` unbounded at 2 elements (fetch order, one burst, beat accounting, two entries, ready head), all pass (`tx_seq` 285 s and `tx_fetch` 64 s on a loaded machine) | `make formal` |
 | Frame number wrap at the shortest interval | `frame_wrap` at 16 elements: 65,540 slots of 256 cycles through the 16-bit wrap of the frame number, records and descriptor addresses checked on both sides of it, passes (686 s and 794 s of CPU time in two runs) | `make soak` |
@@ -286,7 +287,7 @@ synthesis nor the gate-level check has run on that RTL.
 | Fault campaign: invalid, short and long lines, line gaps, random output stalls | 4 fixed seeds at 4 and 2 beams, 1,101 output lines: 417 made damaged by a fault, all flagged, 653 with no flag, all bit-exact, the other 31 flagged although no fault was aimed at them, every beat of every line matching the model (0 mismatches), 0 hangs, 0 beats dropped. A fifth run with a planted expectation fails with exactly one mismatch, as it should | `make flow-faults` |
 | I/Q accuracy: PRD against a double-precision demodulator and filter with the same coefficients | full-scale tone 0.0155 %, 0.0151 % and 0.0157 % and echo line 0.0594 %, 0.0581 % and 0.0590 % at D = 2, 4 and 8 (target 0.1 %) | `make flow-accuracy` |
 | Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
-| Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 9 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives, and every output beat matches the model | `make test-flow-pair` |
+| Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 13 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure, a reset of the processor alone and of the receive block alone inside a line with `rst_ni` falling between clock edges, and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives (except across the processor's own reset, where the model alone checks), every output beat matches the model, and no output of either block that the other or an APB master samples changes between clock edges, with `rst_ni` asserted in mid-period in the reset runs. No reset-domain check was run | `make test-flow-pair` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (f01, f20), 2 waived with reasons (f05, f18) | `make mutants` |
 | Synthesis, 4 beams | 211,259 cells after fanout repair, 3.31 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.478 ns at the slow corner at 96 MHz, 0 failing endpoints, worst paths in the autocorrelator's wall filter products and the decimator's accumulators at 41 cell levels, 4,839 s for synthesis on a machine loaded about threefold, on commit `4d7eb37`, whose processor RTL is the one on main except the keep attribute of the reset retiming flop (commit `36256b8`), without which the per-unit retiming flops came out merged into one. Hold is -0.458 ns at the fast corner before clock tree synthesis | `make synth-flow` |
 
@@ -327,7 +328,7 @@ accuracy figures from `make flow-accuracy` on the same commit.
 | Proof scope | `tx_seq` and `tx_fetch` are unbounded proofs by k-induction for any effective frame settings, but the sequencer's harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span above `FireLatency` within the interval), and `tx_fetch` runs at 2 elements with the descriptor checker replaced by a free outcome and frames at base 0 and stride 256. |
 | Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
-| Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in one of its nine runs. |
+| Pairing test scope | The pairing test builds the receive block at 16 channels and 2 beams only, and it runs the transmit block at 64 elements in two of its 15 runs. |
 | Mutant t10 | Its old text (`if (log_held) begin`) appears twice in `nbf_tx_regs.sv`. The lines added for the reset retiming flop moved the drawn `ERRLOG_POP` line, and the runner, which takes the nearest line with the same text, now mutates the `ERRLOG_HEAD` copy instead. That mutant is killed too (by the assertion `EmptyLogReadsZero`), but it is no longer the drawn one. |
 | Assertions in the mutant kills | 12 of the 30 transmit mutants are killed by assertions in the RTL rather than by the scoreboard. |
 | Input paths into the slot decision | `sample_i` (for `ALIGN`) and the array's combinational `clamp_pending_o` reach the fire decision in the same cycle, and the fire fans out to about 2,500 flops. Synthesis meets 96 MHz on these paths with +2.5 ns, before layout. |
@@ -343,7 +344,7 @@ accuracy figures from `make flow-accuracy` on the same commit.
 | Power floor of the flow target | The target's power floor (2^-20 of full scale) is taken as the mean \|y\|^2 per term of R0, averaged over the range average, relative to 2^30, the power of a complex sample of magnitude 2^15. |
 | Mutant kill of f16 | f16 (the CORDIC's pre-rotation taken at a real part of 0 as well) differs only where the real part of R1 is exactly 0 after normalization, and `flow_ensembles` kills it only because one of its random settings happens to give that case. A directed test with a Doppler shift of exactly a quarter turn per line would kill it on purpose and is not written yet. |
 | Mutants waived | f05 (the estimator copies its line descriptor one cycle late outside a start) and f18 (the wall coefficient at index `WALL_TAPS` reaches the filter) are equivalent only through facts that hold across units (the descriptor is read only while sums of a last member arrive; the register file commits unused wall coefficients as zero), which eqy cannot see at a unit boundary, so they are waived, not proved. |
-| Pairing test scope | The pairing test never sees a gap in the receive line numbers or a line over 16,384 samples, and it has no `ENABLE` change, commit or reset in mid-stream. Output stalls make the receive beamformer truncate lines, which the test accepts because the receive specification requires it. |
+| Pairing test scope | The pairing test never sees a gap in the receive line numbers or a line over 16,384 samples, and it has no `ENABLE` change or commit in mid-stream. A reset of either block alone runs in mid-stream, but the receive block is not started again after its own. Output stalls make the receive beamformer truncate lines, which the test accepts because the receive specification requires it. |
 | One-cycle meetings | The meetings of the specification (a commit waiting for the frame start, `ENABLE` set or cleared in the cycle an end-of-line beat is taken) are driven by the tests only as the testbench can place them from the ports, because the cycle in which the block takes a line's first beat is inside the block. |
 | Line start cost | The framer passes the first beat of a line no earlier than 32 cycles after the previous end-of-line beat. The receive beamformer's stream never waits for it, but a run of empty lines (end-of-line beats only) is taken at one line per 32 cycles. |
 | Memory limit of the flow | The sine table (1,025 x 15 bits, read as a ROM by synthesis) and the 64-beat output FIFO (64 x 66 flops) exceed the layout flow's 4,096-bit limit for inferred memories, so `syn/config.mk` raises it for this block alone. The ensemble memory is in SRAM macros. |
