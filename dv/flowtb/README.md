@@ -4,7 +4,8 @@ The testbench drives `nbf_flow_top` through its ports and compares every output
 beat, in order and bit for bit, against a transaction model written from the
 I/Q and color-flow processor interface specification. The model is a set of
 plain classes. It takes every beat handshaken at `s_axis`, every APB access and
-every reset as the monitor sees them, and it gives the output beats of every
+every reset as the monitor sees it take hold (on the third edge after `rst_ni`
+falls), and it gives the output beats of every
 line, the register events each line causes and the values of every register.
 It does not predict cycles inside the block, so the tests keep control writes
 well away from line boundaries, where the specification leaves the outcome to

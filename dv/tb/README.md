@@ -151,7 +151,7 @@ where the test does not need the full array.
 | `regs_shadow_timing` | a frame written early is used only after `COMMIT` and not by a line already triggered, a coefficient bank written before a swap and committed after it reaches only the next line, and `OUT_SHIFT` and `CH_ENABLE` changed mid-line reach only the next line |
 | `frame_lines_zero` | `FRAME_LINES` at 0 counts as one line, so four lines all take table 0 while a second table lies one stride on |
 | `case` | a case directory shared with the Python companion |
-| `reset_midline` | `rst_ni` asserted while a line's beats flow keeps AXI, stream, `pready_o` and `irq_o` low until the internal reset ends, an ID read held across the release completes in the first cycle after it, and the restarted lines are clean |
+| `reset_midline` | `rst_ni` asserted while a line's beats flow keeps AXI, stream, `pready_o` and `irq_o` low from the third cycle after its fall until the internal reset ends, an ID read held across the release completes in the first cycle after it, and the restarted lines are clean |
 | `reset_midburst` | a reset with table bursts outstanding drops them in the memory as well, no read or beat follows until the next commit, and the restarted lines are clean |
 | `reset_midstream` | a reset while the sink stalls a full output FIFO leaves no stale beat, and the restarted lines are clean |
 | `reset_first_cycle` | a write held across the release completes in the first cycle after reset, a read follows with no wait state, and a trigger and all-valid ADC words in that cycle are ignored (line numbers restart at 0) |

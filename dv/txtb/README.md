@@ -30,8 +30,9 @@ The interface `nbf_tx_if` carries the APB and AXI protocol assertions, the
 reset behaviour of the outputs and the pulser interlock (one control per
 element, never one polarity straight after the other). It models the internal
 reset with three flops of its own, the two of the synchronizer and the
-retiming flop of the units, so the model and the checks leave reset on the
-third edge after `rst_ni` rises, as the block does.
+retiming flop of the units, so the model and the checks enter and leave reset
+on the third edge after `rst_ni` falls or rises, as the block does. The pulser
+outputs are checked low from the fall of `rst_ni` itself, also 1 ps after it.
 
 ## Cycle numbering
 
