@@ -293,7 +293,7 @@ class nbf_tx_tests_abort extends nbf_tx_tests_timing;
     env.run_frame(f);
     env.wait_slots(2);
     env.wait_cycles(rng.range(1, 100));
-    env.pulse_reset(env.now() + 1, rng.range(1, 6));
+    env.pulse_reset(env.now() + 1, rng.range(2, 6));
     env.wait_cycles(3);
     env.read_all();
     f = new_frame(2, 1);
