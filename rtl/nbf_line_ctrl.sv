@@ -130,6 +130,7 @@ module nbf_line_ctrl
   line_cfg_t frame_cfg_next;
   table_addr_t table_addr;
   table_addr_t table_addr_next;
+  table_addr_t table_addr_step;
   logic table_step;
   logic table_take;
   logic retire_room;
@@ -196,6 +197,7 @@ module nbf_line_ctrl
   logic retire_event;
   logic swap_due;
   logic swap_good;
+  logic line_cut;
   logic result_match;
   logic line_empty;
   logic empty_merge;
@@ -307,6 +309,7 @@ module nbf_line_ctrl
   // Events that the fetch schedule reads as well
   assign swap_due = phase_i && (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
   assign line_empty = phase_i && trig_event && cut_early && cut_q.empty;
+  assign line_cut = phase_i && trig_event && cut_early && !cut_q.empty;
 
   // A trigger's cut, empty line and entry, worked out ahead of the trigger
   // All of it comes from registers, so the trigger, which depends on the late ENABLE, lock,
@@ -394,7 +397,7 @@ module nbf_line_ctrl
       if (trig_event) begin
         // Cut the newest triggered line
         push_ptr = trig_ptr;
-        if (cut_early && !cut_q.empty) begin
+        if (line_cut) begin
           queue_d[cut_idx].cfg.length           = cut_q.length;
           queue_d[cut_idx].status.flags.aborted = 1'b1;
         end
@@ -599,6 +602,7 @@ module nbf_line_ctrl
       .frame_cfg_next_o   (frame_cfg_next),
       .table_addr_o       (table_addr),
       .table_addr_next_o  (table_addr_next),
+      .table_addr_step_o  (table_addr_step),
       .table_step_o       (table_step),
       .trig_event_o       (trig_event),
       .trig_skip_o        (trig_skip),
@@ -621,6 +625,7 @@ module nbf_line_ctrl
       .frame_cfg_next_i   (frame_cfg_next),
       .table_addr_i       (table_addr),
       .table_addr_next_i  (table_addr_next),
+      .table_addr_step_i  (table_addr_step),
       .table_step_i       (table_step),
       .next_line_i        (next_line),
       .queued_i           (fetch_ptr_q != tail_q),
@@ -631,9 +636,13 @@ module nbf_line_ctrl
       .activate_i         (lt_o.activate),
       .swap_i             (swap_due),
       .swap_line_i        (swap_line),
+      .fetch_at_swap_i    (fetch_ptr_q == swap_ptr_q),
       .trig_i             (trig_event),
+      .line_cut_i         (line_cut),
+      .cut_length_i       (cut_q.length),
       .line_empty_i       (line_empty),
       .empty_line_i       (cut_line),
+      .fetch_at_cut_i     (fetch_ptr_q == last_trig_ptr_q),
       .retire_i           (retire_event),
       .retire_at_tail_i   (retire_fetch_ptr == tail_q),
       .tf_hdr_seen_i      (tf_hdr_seen_i),

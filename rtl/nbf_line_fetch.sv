@@ -1,10 +1,11 @@
 // Line control fetch schedule: table pick, start, cancel and result
 //
-// We pick the next table one cycle before its start from registered state,
-// taking the queued line at the fetch pointer or else the next untriggered line
-// of the frame. A started fetch of an untriggered line keeps its descriptor in
-// one of four slots until the line's trigger or retirement. One fetch runs at a
-// time, its result is matched by tag, and a good table waits here for its swap.
+// We pick the next table one cycle before its start, taking the queued line at
+// the fetch pointer or else the next untriggered line of the frame, and work the
+// pick out for the state after each tick so that no run of triggers holds it
+// back. A started fetch of an untriggered line keeps its descriptor in one of
+// four slots until the line's trigger or retirement. One fetch runs at a time,
+// its result is matched by tag, and a good table waits here for its swap.
 module nbf_line_fetch
   import nbf_pkg::*;
 #(
@@ -25,6 +26,7 @@ module nbf_line_fetch
     input  line_cfg_t                    frame_cfg_next_i,
     input  logic          [AxiAddrW-1:3] table_addr_i,
     input  logic          [AxiAddrW-1:3] table_addr_next_i,
+    input  logic          [AxiAddrW-1:3] table_addr_step_i,
     input  logic                         table_step_i,
     input  logic          [   LineW-1:0] next_line_i,
     input  logic                         queued_i,
@@ -35,9 +37,13 @@ module nbf_line_fetch
     input  logic                         activate_i,
     input  logic                         swap_i,
     input  logic          [   LineW-1:0] swap_line_i,
+    input  logic                         fetch_at_swap_i,
     input  logic                         trig_i,
+    input  logic                         line_cut_i,
+    input  logic          [    LenW-1:0] cut_length_i,
     input  logic                         line_empty_i,
     input  logic          [   LineW-1:0] empty_line_i,
+    input  logic                         fetch_at_cut_i,
     input  logic                         retire_i,
     input  logic                         retire_at_tail_i,
     input  logic                         tf_hdr_seen_i,
@@ -87,7 +93,14 @@ module nbf_line_fetch
   logic pend_good;
   pick_t pick_now;
   pick_t pick_q, pick_d;
+  pick_t pick_untriggered;
+  pick_t pick_pushed;
   logic pick_stale;
+  logic [PendCountW-1:0] pend_count_shifted;
+  logic [PendCountW-1:0] pend_count_next;
+  logic pend_full_next;
+  logic take_frame;
+  logic push_open;
   logic start;
   logic decide;
   logic advance;
@@ -254,10 +267,11 @@ module nbf_line_fetch
   end
 
   // Pick from the registered state
-  // The pick keeps the queue lookup out of the start decision. A commit or stop is folded into
-  // the pick, so the start after it reads the new frame one cycle later as before. Any other
-  // change to the queue or to the untriggered lines leaves the pick invalid for one cycle, and
-  // the start waits.
+  // The pick keeps the queue lookup out of the start decision. A tick changes it in a few known
+  // ways only, so it is worked out here for the state after the tick, and a start can follow in
+  // the next cycle however often triggers and retirements come. After a start, a result of a
+  // queued line or a swap of the line at the fetch pointer the pick is taken again from the new
+  // state, and the start waits one cycle.
   always_comb begin
     pick_now = '0;
     if (queued_i) begin
@@ -267,26 +281,75 @@ module nbf_line_fetch
       pick_now.addr  = queued_addr_i;
     end else begin
       // Rejected untriggered lines keep their descriptors, so this line's number is past them
-      pick_now.valid       = frame_active_i && !pend_full && !table_step_i;
+      pick_now.valid       = frame_active_i && !pend_full;
       pick_now.untriggered = 1'b1;
       pick_now.slot        = pend_count;
       pick_now.tag         = next_line_i + LineW'(pend_count);
       pick_now.cfg         = frame_cfg_i;
-      pick_now.addr        = table_addr_i;
+      pick_now.addr        = table_step_i ? table_addr_step_i : table_addr_i;
     end
   end
 
-  assign pick_stale = start || (phase_i && (swap_i || trig_i || retire_i)) ||
-                      (result_match && queued_i);
-
+  // Descriptors after a commit or stop, then after the trigger or retirement
   always_comb begin
-    pick_d = pick_now;
-    if (pick_now.untriggered && (commit_i || stop_i)) begin
-      pick_d.valid = frame_active_next_i;
-      pick_d.slot  = '0;
-      pick_d.tag   = next_line_i;
-      pick_d.cfg   = frame_cfg_next_i;
-      pick_d.addr  = table_addr_next_i;
+    pend_count_shifted = '0;
+    for (int i = 1; i < PendDepth; i++) begin
+      pend_count_shifted += PendCountW'(pend_q[i].valid);
+    end
+  end
+  assign pend_count_next = (commit_i || stop_i) ? '0 : advance ? pend_count_shifted : pend_count;
+  assign pend_full_next = pend_full && !commit_i && !stop_i && !advance;
+
+  // A trigger or retirement without a descriptor takes the frame's next table
+  assign take_frame = advance && !pend_head.valid;
+  assign push_open = !pend_head.valid || (!pend_head.decided && !early_cancel);
+
+  // Next untriggered line after this cycle
+  always_comb begin
+    pick_untriggered = '0;
+    pick_untriggered.valid = frame_active_next_i && !pend_full_next;
+    pick_untriggered.untriggered = 1'b1;
+    pick_untriggered.slot = pend_count_next;
+    pick_untriggered.tag = next_line_i + LineW'(advance) + LineW'(pend_count_next);
+    pick_untriggered.cfg = frame_cfg_next_i;
+    if (take_frame || (table_step_i && !commit_i)) begin
+      pick_untriggered.addr = table_addr_step_i;
+    end else begin
+      pick_untriggered.addr = table_addr_next_i;
+    end
+  end
+
+  // Line that a trigger pushes with its table still open
+  always_comb begin
+    pick_pushed       = '0;
+    pick_pushed.valid = 1'b1;
+    pick_pushed.tag   = next_line_i;
+    if (pend_head.valid) begin
+      pick_pushed.cfg  = pend_head.cfg;
+      pick_pushed.addr = pend_head.addr;
+    end else begin
+      pick_pushed.cfg  = frame_cfg_next_i;
+      pick_pushed.addr = table_addr_next_i;
+    end
+  end
+
+  // A retirement never takes a table while a step is pending (NoStepOnStep). Should it ever, the
+  // pick is dropped, because its stepped address would be one table short.
+  assign pick_stale = start || (result_match && queued_i) || (phase_i && swap_i && fetch_at_swap_i) ||
+                      (take_frame && table_step_i);
+
+  // The queued line keeps the pick unless a trigger empties it, and then the trigger's line
+  // takes its place, as it does when nothing was queued
+  always_comb begin
+    if (queued_i && !(line_empty_i && fetch_at_cut_i)) begin
+      pick_d = pick_now;
+      if (line_cut_i && fetch_at_cut_i) begin
+        pick_d.cfg.length = cut_length_i;
+      end
+    end else if (phase_i && trig_i && push_open) begin
+      pick_d = pick_pushed;
+    end else begin
+      pick_d = pick_untriggered;
     end
     if (pick_stale) begin
       pick_d.valid = 1'b0;
@@ -336,6 +399,26 @@ module nbf_line_fetch
   assign tf_cfg_o       = tf_cfg_q;
   assign tf_tag_o       = tf_tag_q;
   assign tf_cancel_o    = tf_cancel_q;
+
+`ifndef SYNTHESIS
+  // A table that can be fetched waits at most two cycles for its start: one for a new pick
+  // and one for a tick with a trigger, retirement or swap
+  logic fetch_ready;
+  logic [1:0] start_wait_q;
+  assign fetch_ready = pick_now.valid && !running_q && !good_valid_q && !commit_i && !stop_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= '0;
+    end else if (fetch_ready && !start) begin
+      if (start_wait_q != '1) begin
+        start_wait_q <= start_wait_q + 1'b1;
+      end
+    end else begin
+      start_wait_q <= '0;
+    end
+  end
+  `NBF_ASSERT(StartNotHeldBack, start_wait_q <= 2'd2)
+`endif
 
   `NBF_ASSERT(OneTablePending, !(running_q && good_valid_q))
   `NBF_ASSERT(FetchOwnsEntry,

@@ -34,6 +34,7 @@ module nbf_line_trigger
     output line_cfg_t                frame_cfg_next_o,
     output logic      [AxiAddrW-1:3] table_addr_o,
     output logic      [AxiAddrW-1:3] table_addr_next_o,
+    output logic      [AxiAddrW-1:3] table_addr_step_o,
     output logic                     table_step_o,
     output logic                     trig_event_o,
     output logic                     trig_skip_o,
@@ -60,6 +61,7 @@ module nbf_line_trigger
   frame_t frame_q, frame_d;
   logic [15:0] frame_last_q, frame_last_d;
   table_pos_t table_q, table_d;
+  table_pos_t table_step_pos;
   logic table_step_q;
 
   // Triggers and watchdog
@@ -129,11 +131,10 @@ module nbf_line_trigger
 
     // Table index consumed in the previous cycle
     // The step is taken one cycle late to keep the address adder out of the trigger and commit paths.
-    // No index is consumed in that cycle because triggers and retirements come at ticks only and a
-    // fetch start waits for the step.
+    // Triggers and retirements come at ticks only, so none of them takes an index while a step is
+    // pending. A fetch start in that cycle reads the stepped address from the fetch pick.
     if (table_step_q) begin
-      table_d = table_advance(table_q, frame_q.base[AxiAddrW-1:AddrLsb],
-                              frame_q.stride[AxiAddrW-1:AddrLsb], frame_last_q);
+      table_d = table_step_pos;
     end
 
     // Commit and stop
@@ -196,6 +197,11 @@ module nbf_line_trigger
       quiet_d    = QuietMin;
     end
   end
+
+  // Address of the table after the next one
+  assign table_step_pos = table_advance(
+      table_q, frame_q.base[AxiAddrW-1:AddrLsb], frame_q.stride[AxiAddrW-1:AddrLsb], frame_last_q
+  );
 
   // Watchdog limit
   // WATCHDOG is taken from a register one cycle after a write, which keeps its subtraction and
@@ -269,6 +275,7 @@ module nbf_line_trigger
   assign frame_cfg_next_o    = frame_d.cfg;
   assign table_addr_o        = table_q.addr;
   assign table_addr_next_o   = commit_i ? frame_i.base[AxiAddrW-1:AddrLsb] : table_q.addr;
+  assign table_addr_step_o   = table_step_pos.addr;
   assign table_step_o        = table_step_q;
   assign trig_event_o        = trig_event;
   // A high level in either cycle of the sample period marks the trigger counted at its tick
@@ -282,6 +289,7 @@ module nbf_line_trigger
   `NBF_ASSERT(EventsAtTick, !(trig_event || retire_event) || phase_i)
   `NBF_ASSERT(IndexOkHeldAtTick, !(phase_i && locked_i) || (index_ok_q == index_ok))
   `NBF_ASSERT(OneEventPerTick, !(trig_event && retire_event))
-  `NBF_ASSERT(NoStepOnStep, !(table_step_q && table_take_i && !commit_i))
+  `NBF_ASSERT(NoStepOnStep,
+              !(table_step_q && table_take_i && (trig_event || retire_event) && !commit_i))
 
 endmodule

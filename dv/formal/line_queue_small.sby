@@ -26,7 +26,7 @@
 # joined to a run and in an entry of their own.
 #
 # Unbounded proof by induction (depth 1) with the helper invariants of nbf_line_queue_check.
-# It took 119 s on a machine with a load of about 20.
+# It took 26 s on a machine with a load of about 10.
 [options]
 mode prove
 depth 1

@@ -197,6 +197,7 @@ module nbf_line_queue_check
   logic [QueueIdxW-1:0] head_slot;
   logic [QueueIdxW-1:0] tail_last;
   logic [QueuePtrW-1:0] swap_rel;
+  logic [QueuePtrW-1:0] fetch_rel;
   logic split;
   logic [QueueIdxW-1:0] rel[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] queued;
@@ -214,6 +215,7 @@ module nbf_line_queue_check
   assign head_slot = u_line_ctrl.head_q[QueueIdxW-1:0];
   assign tail_last = QueueIdxW'(u_line_ctrl.tail_q - 1'b1);
   assign swap_rel  = u_line_ctrl.swap_ptr_q - u_line_ctrl.head_q;
+  assign fetch_rel = u_line_ctrl.fetch_ptr_q - u_line_ctrl.head_q;
   assign split     = u_line_ctrl.u_records.split_q;
 
   always_comb begin
@@ -402,6 +404,18 @@ module nbf_line_queue_check
       if (masks_valid) begin
         assert (!phase_q && queued[query_slot] && triggered[query_slot] && !pending[query_slot] &&
                 !done[query_slot] && closing_at(age[query_slot], len[query_slot], InvalidMasks, 1));
+      end
+
+      // Fetch pointer: in the queue, never behind the swap pointer, and past every done line.
+      // An open table belongs to a line before its swap. The pick after a tick relies on these.
+      assert ((fetch_rel <= count) && (fetch_rel >= swap_rel));
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (queued[j] && done[j]) begin
+          assert ({1'b0, rel[j]} < fetch_rel);
+        end
+        if (queued[j] && u_line_ctrl.queue_q[j].table_open) begin
+          assert (pending[j]);
+        end
       end
 
       // Swap pointer: only a line that leaves at this edge can stand before the pending ones
