@@ -204,6 +204,7 @@ module nbf_line_fetch
     end
 
     // Commit and stop drop the tables of the untriggered lines
+    // A good table that is given up is cancelled as well, so the fetch unit leaves its good state.
     if (commit_i || stop_i) begin
       if (running_d && !queued_i) begin
         running_d   = 1'b0;
@@ -211,6 +212,7 @@ module nbf_line_fetch
       end
       if (pend_good) begin
         good_valid_d = 1'b0;
+        tf_cancel_d  = 1'b1;
       end
     end
 
@@ -236,6 +238,7 @@ module nbf_line_fetch
           end
           if (good_valid_d && (good_tag_d == empty_line_i)) begin
             good_valid_d = 1'b0;
+            tf_cancel_d  = 1'b1;
           end
         end
 
@@ -253,6 +256,7 @@ module nbf_line_fetch
         end
         if (good_valid_d && (good_tag_d == next_line_i)) begin
           good_valid_d = 1'b0;
+          tf_cancel_d  = 1'b1;
         end
       end
     end
@@ -421,6 +425,8 @@ module nbf_line_fetch
 `endif
 
   `NBF_ASSERT(OneTablePending, !(running_q && good_valid_q))
+  `NBF_ASSERT(GoneGoodCancelled,
+              !(good_valid_q && !good_valid_d && !(phase_i && activate_i)) || tf_cancel_d)
   `NBF_ASSERT(FetchOwnsEntry,
               !(running_q && queued_i) || (queued_open_i && (queued_line_i == tag_q)))
   `NBF_ASSERT(PendingHeldAtTail, (pend_count == '0) || !queued_i)
