@@ -744,25 +744,33 @@ module nbf_line_ctrl
   assign busy_o = (head_q != tail_q) || stage_valid || fetch_running || tf_busy_i || timing_busy;
 
 `ifndef SYNTHESIS
-  // Bookkeeping for the swap order checks
-  logic [LineW-1:0] swap_last_q;
+  // Bookkeeping for the swap order check
+  // Any number of empty or retired lines can lie between two swaps, so the difference of two
+  // swapping line numbers does not give their order. We count how far the last swapped line lies
+  // behind the next line number, saturating, and a later swap must be closer. A swapping line is
+  // at most LAG - GAP numbers behind, because a tick takes one number at most.
+  logic [LineW-1:0] swap_behind_q;
   logic swap_seen_q;
-  logic [LineW-1:0] swap_step;
-  assign swap_step = swap_line - swap_last_q;
+  logic [LineW-1:0] swap_age;
+  logic line_taken;
+  assign swap_age   = next_line - swap_line;
+  assign line_taken = trig_event || retire_event;
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      swap_last_q <= '0;
-      swap_seen_q <= 1'b0;
-    end else begin
-      if (phase_i && swap_due) begin
-        swap_last_q <= swap_line;
-        swap_seen_q <= 1'b1;
-      end
+      swap_behind_q <= '0;
+      swap_seen_q   <= 1'b0;
+    end else if (phase_i && swap_due) begin
+      swap_behind_q <= swap_age + LineW'(line_taken);
+      swap_seen_q   <= 1'b1;
+    end else if (line_taken && (swap_behind_q != '1)) begin
+      swap_behind_q <= swap_behind_q + 1'b1;
     end
   end
 
   `NBF_ASSERT(SwapsInOrder,
-              !(phase_i && swap_due && swap_seen_q) || ((swap_step != '0) && !swap_step[LineW-1]))
+              !(phase_i && swap_due) ||
+              ((swap_age != '0) && (swap_age <= LineW'(LAG - GAP)) &&
+               (!swap_seen_q || (swap_age < swap_behind_q))))
   `NBF_ASSERT(SwapOnTime, !(phase_i && swap_due) || ((period_i - swap_w0) == SwapLead))
 `endif
 
