@@ -130,6 +130,7 @@ module nbf_line_ctrl
   line_cfg_t frame_cfg_next;
   table_addr_t table_addr;
   table_addr_t table_addr_next;
+  table_addr_t table_addr_step;
   logic table_step;
   logic table_take;
   logic retire_room;
@@ -196,6 +197,7 @@ module nbf_line_ctrl
   logic retire_event;
   logic swap_due;
   logic swap_good;
+  logic line_cut;
   logic result_match;
   logic line_empty;
   logic empty_merge;
@@ -307,6 +309,7 @@ module nbf_line_ctrl
   // Events that the fetch schedule reads as well
   assign swap_due = phase_i && (swap_ptr_q != tail_q) && swap_ready_q[swap_idx];
   assign line_empty = phase_i && trig_event && cut_early && cut_q.empty;
+  assign line_cut = phase_i && trig_event && cut_early && !cut_q.empty;
 
   // A trigger's cut, empty line and entry, worked out ahead of the trigger
   // All of it comes from registers, so the trigger, which depends on the late ENABLE, lock,
@@ -394,7 +397,7 @@ module nbf_line_ctrl
       if (trig_event) begin
         // Cut the newest triggered line
         push_ptr = trig_ptr;
-        if (cut_early && !cut_q.empty) begin
+        if (line_cut) begin
           queue_d[cut_idx].cfg.length           = cut_q.length;
           queue_d[cut_idx].status.flags.aborted = 1'b1;
         end
@@ -599,6 +602,7 @@ module nbf_line_ctrl
       .frame_cfg_next_o   (frame_cfg_next),
       .table_addr_o       (table_addr),
       .table_addr_next_o  (table_addr_next),
+      .table_addr_step_o  (table_addr_step),
       .table_step_o       (table_step),
       .trig_event_o       (trig_event),
       .trig_skip_o        (trig_skip),
@@ -621,6 +625,7 @@ module nbf_line_ctrl
       .frame_cfg_next_i   (frame_cfg_next),
       .table_addr_i       (table_addr),
       .table_addr_next_i  (table_addr_next),
+      .table_addr_step_i  (table_addr_step),
       .table_step_i       (table_step),
       .next_line_i        (next_line),
       .queued_i           (fetch_ptr_q != tail_q),
@@ -631,9 +636,13 @@ module nbf_line_ctrl
       .activate_i         (lt_o.activate),
       .swap_i             (swap_due),
       .swap_line_i        (swap_line),
+      .fetch_at_swap_i    (fetch_ptr_q == swap_ptr_q),
       .trig_i             (trig_event),
+      .line_cut_i         (line_cut),
+      .cut_length_i       (cut_q.length),
       .line_empty_i       (line_empty),
       .empty_line_i       (cut_line),
+      .fetch_at_cut_i     (fetch_ptr_q == last_trig_ptr_q),
       .retire_i           (retire_event),
       .retire_at_tail_i   (retire_fetch_ptr == tail_q),
       .tf_hdr_seen_i      (tf_hdr_seen_i),
@@ -735,25 +744,33 @@ module nbf_line_ctrl
   assign busy_o = (head_q != tail_q) || stage_valid || fetch_running || tf_busy_i || timing_busy;
 
 `ifndef SYNTHESIS
-  // Bookkeeping for the swap order checks
-  logic [LineW-1:0] swap_last_q;
+  // Bookkeeping for the swap order check
+  // Any number of empty or retired lines can lie between two swaps, so the difference of two
+  // swapping line numbers does not give their order. We count how far the last swapped line lies
+  // behind the next line number, saturating, and a later swap must be closer. A swapping line is
+  // at most LAG - GAP numbers behind, because a tick takes one number at most.
+  logic [LineW-1:0] swap_behind_q;
   logic swap_seen_q;
-  logic [LineW-1:0] swap_step;
-  assign swap_step = swap_line - swap_last_q;
+  logic [LineW-1:0] swap_age;
+  logic line_taken;
+  assign swap_age   = next_line - swap_line;
+  assign line_taken = trig_event || retire_event;
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      swap_last_q <= '0;
-      swap_seen_q <= 1'b0;
-    end else begin
-      if (phase_i && swap_due) begin
-        swap_last_q <= swap_line;
-        swap_seen_q <= 1'b1;
-      end
+      swap_behind_q <= '0;
+      swap_seen_q   <= 1'b0;
+    end else if (phase_i && swap_due) begin
+      swap_behind_q <= swap_age + LineW'(line_taken);
+      swap_seen_q   <= 1'b1;
+    end else if (line_taken && (swap_behind_q != '1)) begin
+      swap_behind_q <= swap_behind_q + 1'b1;
     end
   end
 
   `NBF_ASSERT(SwapsInOrder,
-              !(phase_i && swap_due && swap_seen_q) || ((swap_step != '0) && !swap_step[LineW-1]))
+              !(phase_i && swap_due) ||
+              ((swap_age != '0) && (swap_age <= LineW'(LAG - GAP)) &&
+               (!swap_seen_q || (swap_age < swap_behind_q))))
   `NBF_ASSERT(SwapOnTime, !(phase_i && swap_due) || ((period_i - swap_w0) == SwapLead))
 `endif
 
