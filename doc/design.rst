@@ -290,18 +290,24 @@ queued line at the fetch pointer. A retirement cancels the running fetch of an
 untriggered line only while the fetch pointer is at the tail after any swap
 in the same cycle, so line control works out that pointer as well.
 
-The next table is picked from the registered state one cycle before its start
-and held in ``pick_q``, so the start decision only gates registered values
-into the fetch registers. A fetch starts when the pick is valid, no fetch is
-running, no good table is waiting for its swap, and the cycle has no commit,
-stop, swap, trigger, retirement or activation. A swap, trigger, retirement,
-fetch start or result for a queued line changes what the pick reads, so the
-pick is invalid in the cycle after it and the start waits one more cycle.
-After a rejected table of a queued line, for example, the next fetch starts
-one cycle later than the queue state alone would allow. A commit or stop is
-folded into the pick instead, so a fetch that meets a commit still starts one
-cycle later for table 0 of the new frame. ``PickCurrent`` checks that a valid
-pick equals the pick made from the current state.
+The next table is picked one cycle before its start and held in ``pick_q``,
+so the start decision only gates registered values into the fetch registers.
+A fetch starts when the pick is valid, no fetch is running, no good table is
+waiting for its swap, and the cycle has no commit, stop, swap, trigger,
+retirement or activation. Because a tick changes the pick in a few known ways
+only, the pick is worked out for the state after the tick rather than read
+from the state before it. A queued line at the fetch pointer keeps the pick,
+with its new length when a trigger cuts it. A trigger that pushes a line with
+its table still open hands the pick to that line. Otherwise the pick is the
+next untriggered line after the tick, with the table address one step on when
+the tick takes a table. So a fetch can start in the cycle after any tick, and
+triggers or retirements in every sample period never hold it back. Only a
+fetch start, a result for a queued line and a swap of the line at the fetch
+pointer leave the pick invalid for one cycle. A commit or stop is folded into
+the pick as well, so a fetch that meets a commit starts one cycle later for
+table 0 of the new frame. ``PickCurrent`` checks that a valid pick equals the
+pick made from the current state, and ``StartNotHeldBack`` that a table that
+can be fetched waits at most two cycles for its start.
 
 The tick also works from values registered in phase 0. ``period_q`` is the
 write index, which the ingest holds through the sample period. ``cut_q`` holds
@@ -653,7 +659,10 @@ what line control would work out from the state at the cycle it is used. A
 valid pick matches the pick logic for the current queue or frame, and the
 write index and the cut in phase 1 match the current period and newest line.
 Without them, the induction step fails at the length bound of the pending
-descriptors, which a fetch start copies from the pick. The copies of the
+descriptors, which a fetch start copies from the pick. Since the pick is
+worked out for the state after the tick, the harness also bounds the fetch
+pointer: it stays within the queue, never behind the swap pointer, past every
+line that is done, and at an open table only before that line's swap. The copies of the
 newest line's ``w0`` and length that the cut works from match that line's
 entry. While locked the registered swap ``w0`` is the period minus
 ``LAG - GAP - 1``, and in phase 1 the registered swap test of every entry
