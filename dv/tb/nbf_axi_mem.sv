@@ -14,6 +14,8 @@ class nbf_axi_mem;
   nbf_adc_driver adc;
   // A held beat waits until this plan index, and every later beat waits behind it
   int hold_index[bit [31:0]];
+  // A held beat waits until this cycle, counted from the start of the plan
+  longint hold_cycle[bit [31:0]];
   longint delivered_at[bit [31:0]];
   int latency = 64;
   int arready_percent = 100;
@@ -30,6 +32,8 @@ class nbf_axi_mem;
   int beats_sent;
   int max_outstanding;
   longint ar_at[bit [31:0]];
+  // Every burst in the order of its address handshake
+  burst_t requests[$];
 
   function new(virtual nbf_axi_if vif, nbf_rng rng);
     this.vif = vif;
@@ -43,6 +47,16 @@ class nbf_axi_mem;
   function bit [63:0] peek(bit [31:0] addr);
     if (mem.exists(addr >> 3)) return mem[addr>>3];
     return {~addr, addr};
+  endfunction
+
+  function bit released(bit [31:0] addr);
+    if (hold_index.exists(
+            addr
+        ) && !(adc.started && cycle >= adc.base + 2 * longint'(hold_index[addr])))
+      return 1'b0;
+    if (hold_cycle.exists(addr) && !(adc.started && cycle >= adc.base + hold_cycle[addr]))
+      return 1'b0;
+    return 1'b1;
   endfunction
 
   function bit [1:0] resp_at(bit [31:0] addr);
@@ -117,6 +131,7 @@ class nbf_axi_mem;
         if (verbose) nbf_log::info($sformatf("axi: burst 0x%08h, %0d beats", b.addr, b.beats));
         bursts++;
         ar_at[b.addr] = b.ar_cycle;
+        requests.push_back(b);
         if (inflight.size() > max_outstanding) max_outstanding = inflight.size();
         if (inflight.size() > MaxOutstanding)
           nbf_log::error($sformatf("axi: %0d bursts outstanding", inflight.size()));
@@ -126,9 +141,7 @@ class nbf_axi_mem;
       rvalid_q = 1'b0;
       if (inflight.size() > 0 && cycle >= inflight[0].ready_at) begin
         bit [31:0] addr = inflight[0].addr + 32'(8 * beat);
-        if (!hold_index.exists(
-                addr
-            ) || (adc.started && cycle >= adc.base + 2 * longint'(hold_index[addr]))) begin
+        if (released(addr)) begin
           rvalid_q = 1'b1;
           vif.cb.rdata <= peek(addr);
           vif.cb.rresp <= resp_at(addr);

@@ -31,6 +31,15 @@ class nbf_scoreboard;
                    ));
   endfunction
 
+  // A data beat picks a valid expectation, and an end-of-line beat first the one whose flags
+  // it carries
+  function bit takes_alt(nbf_line ln, bit [63:0] data, bit last);
+    bit [15:0] flags = data[47:32];
+    if (!last) return !ln.valid && ln.alt.valid;
+    return ((flags ^ ln.exp_flags) & ~ln.dont_care) != 0
+        && ((flags ^ ln.alt.exp_flags) & ~ln.alt.dont_care) == 0;
+  endfunction
+
   function void put(bit [63:0] data, bit [7:0] user, bit last);
     nbf_line ln;
     if (head >= lines.size()) begin
@@ -41,6 +50,10 @@ class nbf_scoreboard;
       return;
     end
     ln = lines[head];
+    if (ln.alt != null && ln.beats_seen == 0 && takes_alt(ln, data, last)) begin
+      lines[head] = ln.alt;
+      ln = ln.alt;
+    end
 
     if (!last) begin
       int n = ln.beats_seen;

@@ -239,6 +239,9 @@ class nbf_line;
   bit [15:0] dont_care;
   // The end-of-line record may be merged with its neighbours in the line status queue
   bit merge_ok;
+  // Where the specification leaves the outcome open, the other expectation the line may meet.
+  // Its first beat decides which one the scoreboard follows.
+  nbf_line alt;
   bit valid;
   bit check_data;
   bit [63:0] exp_data[$];

@@ -1,4 +1,6 @@
 // Top-level tests, selected by +TEST
+typedef class nbf_tests_table_time;
+
 class nbf_tests;
   nbf_env env;
   nbf_rng rng;
@@ -26,6 +28,9 @@ class nbf_tests;
       "back_to_back": back_to_back();
       "late_trigger": late_trigger();
       "crc_timing": crc_timing();
+      "crc_pair_7", "crc_pair_6", "crc_pair_5", "crc_pair_4", "crc_alone_6": run_table_time(name);
+      "fetch_under_triggers", "fetch_under_triggers_2", "fetch_under_retirements":
+      run_table_time(name);
       "dynamic_aperture": dynamic_aperture();
       "coherent_sat": coherent_sat();
       "random_mix": random_mix();
@@ -55,6 +60,12 @@ class nbf_tests;
       end
     endcase
     env.finish();
+  endtask
+
+  // Table deadline and fetch start tests
+  task run_table_time(string name);
+    nbf_tests_table_time tests = new(env);
+    tests.run_topic(name);
   endtask
 
   // Tests kept in the derived classes of their own files

@@ -14,10 +14,10 @@ scoreboard then compares what comes out of the stream.
 | `nbf_adc_driver` | plays the sample plan, one valid per channel every other cycle, with per-channel faults (off phase, missing valid, both phases, stuck values, full-scale bursts, over-range bit) |
 | `nbf_trig_driver` | pulses `trig_i` in either cycle of a planned sample period, with a skip level per trigger on `trig_skip_i` (none, with the pulse, or only in the other cycle of the trigger's period) and `trig_skip_i` pulses of their own |
 | `nbf_apb_driver` | APB4 reads and writes with byte strobes, checks `pslverr` |
-| `nbf_axi_mem` | sparse 64-bit memory, in-order bursts with a read latency (64 cycles by default), SLVERR or DECERR on chosen words, hold-back of a chosen word, burst checks |
+| `nbf_axi_mem` | sparse 64-bit memory, in-order bursts with a read latency (64 cycles by default), SLVERR or DECERR on chosen words, hold-back of a chosen word to a plan index or an exact cycle, burst checks |
 | `nbf_axis_sink` | stream sink that is always ready, randomly ready or stalls, and writes beats to a file |
 | `nbf_model` | table encoder and parser with CRC-32, ingest events, line sequencing, stair-step delays, interpolation, apodization, gain and saturation, and `TX_SKIPPED` on the lines of marked triggers (left open on an unmarked line in a row of empty lines that holds a marked one, whose flags the line queue shares) |
-| `nbf_scoreboard` | bit-exact data beats of clean lines, flags of every line, line order and the end-of-line bound |
+| `nbf_scoreboard` | bit-exact data beats of clean lines, flags of every line, line order and the end-of-line bound, and either of two expectations of a line whose outcome the specification leaves open |
 | `nbf_tau_monitor` | lane delays of `u_delay_gen.lane_tau_o` against the model during every compute period |
 
 A hold in `nbf_axi_mem` applies to every read of its address. A fetch issues
@@ -196,6 +196,13 @@ where the test does not need the full array.
 | `trigger_edges` | triggers on both sides of each edge of their permission, each judged in the cycle of its rise: a clear, a STOP and a commit take effect in phase 1 of the period after the one they are planned in, and after a set every trigger up to write index 0 (11 periods on) is ignored while index 1 counts. Covered are the periods of a clear, a STOP and a commit and the one after, the lock window, write index 0 and 1 in either phase, a trigger in every period from a set on, and levels held over one and two periods, across a clear, a STOP, a commit, the lock and write index 0, which count once at their rise or not at all. Half the cases carry `trig_skip_i`. The line of write index 1 reads write index 0 through a cubic bank. The test watches the pins to make sure each CTRL write and each rise came in the planned cycle, checks that `STATUS.LOCKED` reads 0 up to the cycle before write index 0 and 1 from the cycle after it, with reads timed to both neighbours, and checks line numbers, flags, data, counters, `LAST_STATUS`, the error log and `CURRENT` (run at both sizes) |
 | `trigger_wrap` | 65,536 periods after a lock the write index wraps to 0, where a trigger must count like any other: a trigger in every period from write index 65,533 to 2 after the wrap gives five empty lines and a marked line that is bit-exact across the wrap, beside a line whose taps precede the wrap and whose outputs follow it (run at both sizes) |
 | `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. |
+| `crc_pair_7`, `crc_pair_6` | one line on a two-segment table at a read latency of 4, whose last code word and CRC word are accepted in consecutive cycles, the CRC word 7 or 6 cycles before the first cycle of the swap period: the line must be clean and bit-exact |
+| `crc_pair_5` | the same 5 cycles before, where the outcome is not specified: the line must be either clean and bit-exact or `TABLE_NOT_READY` without data |
+| `crc_pair_4` | the same 4 cycles before: `TABLE_NOT_READY` |
+| `crc_alone_6` | the CRC word alone 6 cycles before, long after the rest of the table: clean. Each `crc_` test checks that the held words were accepted in exactly the planned cycles |
+| `fetch_under_triggers` | four-beam lines of 120 samples at first channel 16 and width 32, on 186-word tables at a read latency of 4: line A at `w0`, line B at `w0 + 160`, one-cycle triggers in phase 1 of every period from `w0 + 360` to `w0 + 599` across A's swap, each emptying the line before, and one at `w0 + 740`. B's table must be requested within 16 cycles of the start of A's swap period, and B must be bit-exact |
+| `fetch_under_triggers_2` | the same with the triggers two periods apart |
+| `fetch_under_retirements` | the same with `WATCHDOG` at 1 instead of the run of triggers, which retires a line in every period from `GAP` after B's trigger to the last trigger |
 
 ## Fault campaign
 
