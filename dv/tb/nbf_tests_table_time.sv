@@ -184,6 +184,15 @@ class nbf_tests_table_time extends nbf_tests_edges;
     if (!line_b.valid || line_b.table_index != 1)
       nbf_log::error($sformatf("%s: line B planned on table %0d", test, line_b.table_index));
     nbf_log::info($sformatf("%s: %0d lines between B and the last trigger", test, run_lines));
+
+    // The retired lines are counted with B, so their end-of-line beats can only follow B's
+    // record, one per cycle. Their bound grows by half a period per line.
+    if (retire) begin
+      for (int j = 2; j < env.lines.size(); j++) begin
+        int drained = env.lines[1].deadline + j / 2;
+        if (env.lines[j].deadline < drained) env.lines[j].deadline = drained;
+      end
+    end
     env.run(1'b0);
 
     if (!env.model_only) begin
