@@ -4,6 +4,8 @@ class nbf_adc_driver;
   nbf_stim stim;
   bit parity;
   bit [NCH-1:0] lead_off_phase;
+  // Valids low until the plan starts, as from a front end that is not running yet
+  bit quiet;
   bit started;
   bit start_request;
   longint cycle;
@@ -46,6 +48,7 @@ class nbf_adc_driver;
       valid = '0;
       if (!started || cycle - base >= 2 * longint'(stim.nper)) begin
         valid = (cycle[0] == parity) ? ~lead_off_phase : lead_off_phase;
+        if (quiet && !started) valid = '0;
       end else begin
         int i = int'((cycle - base) >>> 1);
         bit phase = cycle[0] != parity;

@@ -422,6 +422,9 @@ class nbf_env;
 
   // Expected lines from the model
   function void evaluate();
+    // Lines on the same table with the same settings share one decode, which keeps plans of
+    // many thousand lines small
+    nbf_decoded decoded[string];
     if (!model_only) lead = int'((adc.cycle - lock_cycle) / 2) + 3;
     model.ingest(stim, lead, stuck_run);
     model.relocks.delete();
@@ -432,14 +435,23 @@ class nbf_env;
     model.sequence_lines(lines);
     foreach (lines[j]) begin
       nbf_line ln = lines[j];
-      nbf_decoded d = new();
-      bit [63:0] words[$];
-      bit [1:0] resp[$];
-      bit [63:0] header = mem.peek(ln.table_addr);
-      int count = int'(header[55:43]);
-      if (count < 1) count = 1;
-      mem.fetch(ln.table_addr, count, words, resp);
-      model.decode(words, resp, ln, d);
+      string key = $sformatf(
+          "%h %0d %0d %0d %0d", ln.table_addr, ln.beams_log2, ln.half, ln.first, ln.width
+      );
+      nbf_decoded d;
+      if (decoded.exists(key)) begin
+        d = decoded[key];
+      end else begin
+        bit [63:0] words[$];
+        bit [1:0] resp[$];
+        bit [63:0] header = mem.peek(ln.table_addr);
+        int count = int'(header[55:43]);
+        if (count < 1) count = 1;
+        mem.fetch(ln.table_addr, count, words, resp);
+        d = new();
+        model.decode(words, resp, ln, d);
+        decoded[key] = d;
+      end
       model.evaluate(ln, d);
       if (verbose)
         nbf_log::info($sformatf(

@@ -46,4 +46,5 @@ package nbf_tb_pkg;
   `include "nbf_tests_soak.sv"
   `include "nbf_tests_skip.sv"
   `include "nbf_tests_edges.sv"
+  `include "nbf_tests_control.sv"
 endpackage

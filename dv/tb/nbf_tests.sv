@@ -1,4 +1,6 @@
 // Top-level tests, selected by +TEST
+typedef class nbf_tests_control;
+
 class nbf_tests;
   nbf_env env;
   nbf_rng rng;
@@ -11,6 +13,8 @@ class nbf_tests;
 
   // Tests that only exercise the model finish at time 0, before the block leaves reset
   task run(string name);
+    // The lock test needs the ADC valids low from reset
+    if (name == "lock_needs_enable") env.adc.quiet = 1'b1;
     if (!env.model_only && name != "table_parser") env.start();
     case (name)
       "clean_b1": clean(0);
@@ -48,6 +52,11 @@ class nbf_tests;
       "fetch_time": fetch_time();
       "negative_full_scale": negative_full_scale();
       "commit_at_fetch_start": commit_at_fetch_start();
+      "lock_needs_enable", "current_after_stop", "current_after_empty", "current_after_retire",
+      "swaps_far_apart", "swaps_after_retirements": begin
+        nbf_tests_control control = new(env);
+        control.run_control(name);
+      end
       default: begin
         bit found;
         run_extra(name, found);

@@ -34,6 +34,7 @@ whole test.
 
 Sample periods are counted from the start of the plan (index 0). Before the
 plan starts the ADC driver sends zeros with valid, which lets the block lock.
+In `lock_needs_enable` it holds every valid low until the plan starts instead.
 A line triggered at index `w0` is computed at `w0 + n + 504`, so every
 expectation is written in plan indices.
 
@@ -104,6 +105,7 @@ and a register dump. These plusargs help with debugging:
 | `+TRIG_PHASE=p` | pulses every trigger in phase p of its sample period |
 | `+CRC_LEAD=n` | in `crc_timing`, sends the first CRC word n periods before the swap (3 by default) |
 | `+PLANT` | in `enable_resume`, expects line 2 on table 0, retirements 25 periods after the lock for a count kept over the clear and 14 periods for a hold by the trigger before it, and an unlock before the fetch ends, so the test must fail on each |
+| `+ADC_PARITY=p` | in `lock_needs_enable`, puts the ADC valids in the parity of the `ENABLE` write's access phase (0, the default) or in the other (1) |
 
 ## Tests
 
@@ -196,6 +198,11 @@ where the test does not need the full array.
 | `trigger_edges` | triggers on both sides of each edge of their permission, each judged in the cycle of its rise: a clear, a STOP and a commit take effect in phase 1 of the period after the one they are planned in, and after a set every trigger up to write index 0 (11 periods on) is ignored while index 1 counts. Covered are the periods of a clear, a STOP and a commit and the one after, the lock window, write index 0 and 1 in either phase, a trigger in every period from a set on, and levels held over one and two periods, across a clear, a STOP, a commit, the lock and write index 0, which count once at their rise or not at all. Half the cases carry `trig_skip_i`. The line of write index 1 reads write index 0 through a cubic bank. The test watches the pins to make sure each CTRL write and each rise came in the planned cycle, checks that `STATUS.LOCKED` reads 0 up to the cycle before write index 0 and 1 from the cycle after it, with reads timed to both neighbours, and checks line numbers, flags, data, counters, `LAST_STATUS`, the error log and `CURRENT` (run at both sizes) |
 | `trigger_wrap` | 65,536 periods after a lock the write index wraps to 0, where a trigger must count like any other: a trigger in every period from write index 65,533 to 2 after the wrap gives five empty lines and a marked line that is bit-exact across the wrap, beside a line whose taps precede the wrap and whose outputs follow it (run at both sizes) |
 | `enable_resume` | `ENABLE` set again four times without a commit in a frame of 16 tables. A clear while line 1 computes, then lines 2 and 3 on tables 2 and 3, bit-exact. `WATCHDOG` at 100 retires lines 4 to 6 and the clear comes 75 periods into the next count, so lines 7 and 8 must be retired 100 and 200 periods after the new lock. `WATCHDOG` at 8 is written while `ENABLE` is clear after line 10, whose trigger came one period before the clear, so line 11 must be retired 8 periods after the lock. At the last clear the 1,204-word table of the untriggered line 13 is still arriving: the ingest must stay locked until its last word and `BUSY` must be low meanwhile, and line 13 is bit-exact on it after the next set. |
+| `lock_needs_enable` | a commit with `ENABLE` clear starts the fetch of table 0 while the ADC valids are low. The ADC starts 300 cycles after the commit with every channel in one parity, and `ENABLE` is set 12 cycles later with its access phase in cycle A. `STATUS.LOCKED` must read 0 in every cycle up to A+18 and 1 from A+22, and two four-beam lines on tables of 978 words, triggered 8 and 1,208 periods after the lock, must be bit-exact with no flag. It runs with the valids in the parity of A and in the other |
+| `current_after_stop` | table 0 arrives and waits with `CURRENT` at fetch state 2, then a `STOP` discards it, so 300 cycles later `CURRENT` must read line 0 and fetch state 0 with `STATUS` idle. Two lines of a new frame follow bit-exact |
+| `current_after_empty` | a line waits with its table good, and triggers in the next 30 periods make it and every line after it empty but the last. No `CURRENT` read from the second period after the first of them to 10 periods after the last may give fetch state 2, and the last line and one after it are bit-exact |
+| `current_after_retire` | table 1 fails its CRC, so table 2 arrives ahead and waits for its untriggered line. `WATCHDOG` at 1 retires that line 16 periods after line 1's trigger and 39 more until a trigger. No `CURRENT` read from the second period after the first retirement to 10 periods after the trigger may give fetch state 2, and the two lines after the retirements are bit-exact |
+| `swaps_far_apart`, `swaps_after_retirements` | one line, then 32,800 lines in consecutive periods, made empty by the next trigger or retired by `WATCHDOG` at 1 until a trigger, so the two lines that swap are more than 32,767 line numbers apart. Every end-of-line beat is checked, and the first and last lines are bit-exact with the assertions of line control on |
 
 ## Fault campaign
 
