@@ -34,6 +34,7 @@ whole test.
 
 Sample periods are counted from the start of the plan (index 0). Before the
 plan starts the ADC driver sends zeros with valid, which lets the block lock.
+In `lock_needs_enable` it holds every valid low until the plan starts instead.
 A line triggered at index `w0` is computed at `w0 + n + 504`, so every
 expectation is written in plan indices.
 
@@ -104,6 +105,7 @@ and a register dump. These plusargs help with debugging:
 | `+TRIG_PHASE=p` | pulses every trigger in phase p of its sample period |
 | `+CRC_LEAD=n` | in `crc_timing`, sends the first CRC word n periods before the swap (3 by default) |
 | `+PLANT` | in `enable_resume`, expects line 2 on table 0, retirements 25 periods after the lock for a count kept over the clear and 14 periods for a hold by the trigger before it, and an unlock before the fetch ends, so the test must fail on each |
+| `+ADC_PARITY=p` | in `lock_needs_enable`, puts the ADC valids in the parity of the `ENABLE` write's access phase (0, the default) or in the other (1) |
 
 ## Tests
 
@@ -203,6 +205,11 @@ where the test does not need the full array.
 | `fetch_under_triggers` | four-beam lines of 120 samples at first channel 16 and width 32, on 186-word tables at a read latency of 4: line A at `w0`, line B at `w0 + 160`, one-cycle triggers in phase 1 of every period from `w0 + 360` to `w0 + 599` across A's swap, each emptying the line before, and one at `w0 + 740`. B's table must be requested within 16 cycles of the start of A's swap period, and B must be bit-exact |
 | `fetch_under_triggers_2` | the same with the triggers two periods apart |
 | `fetch_under_retirements` | the same with `WATCHDOG` at 1 instead of the run of triggers, which retires a line in every period from `GAP` after B's trigger to the last trigger |
+| `lock_needs_enable` | a commit with `ENABLE` clear starts the fetch of table 0 while the ADC valids are low. The ADC starts 300 cycles after the commit with every channel in one parity, and `ENABLE` is set 12 cycles later with its access phase in cycle A. `STATUS.LOCKED` must read 0 in every cycle up to A+18 and 1 from A+22, and two four-beam lines on tables of 978 words, triggered 8 and 1,208 periods after the lock, must be bit-exact with no flag. It runs with the valids in the parity of A and in the other |
+| `current_after_stop` | table 0 arrives and waits with `CURRENT` at fetch state 2, then a `STOP` discards it, so 300 cycles later `CURRENT` must read line 0 and fetch state 0 with `STATUS` idle. Two lines of a new frame follow bit-exact |
+| `current_after_empty` | a line waits with its table good, and triggers in the next 30 periods make it and every line after it empty but the last. No `CURRENT` read from the second period after the first of them to 10 periods after the last may give fetch state 2, and the last line and one after it are bit-exact |
+| `current_after_retire` | table 1 fails its CRC, so table 2 arrives ahead and waits for its untriggered line. `WATCHDOG` at 1 retires that line 16 periods after line 1's trigger and 39 more until a trigger. No `CURRENT` read from the second period after the first retirement to 10 periods after the trigger may give fetch state 2, and the two lines after the retirements are bit-exact |
+| `swaps_far_apart`, `swaps_after_retirements` | one line, then 32,800 lines in consecutive periods, made empty by the next trigger or retired by `WATCHDOG` at 1 until a trigger, so the two lines that swap are more than 32,767 line numbers apart. Every end-of-line beat is checked, and the first and last lines are bit-exact with the assertions of line control on |
 
 ## Fault campaign
 
