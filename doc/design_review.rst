@@ -271,6 +271,74 @@ Later findings
        ``skip_stream``, ``soak`` with ``+SKIPS=30``, cover points
        ``C_FlagTxSkipped``, ``C_TxSkippedCut`` and ``C_TxSkippedExact``
      - passes
+   * - The front end starts 300 cycles after a commit with ``ENABLE``
+       clear, and ``ENABLE`` is set 12 cycles later. The running table fetch
+       had already kept the ingest enabled, so it locked on a tie with no
+       valids, and every line after it was zero with ``NO_CHANNELS`` when the
+       ADC's parity was the other one.
+     - critical
+     - Only the write that sets ``ENABLE`` starts a phase lock. The work left
+       after a clear only keeps a lock that exists, and a write that sets
+       ``ENABLE`` while the ingest is still locked keeps that lock.
+     - ``lock_needs_enable`` in both parities, assertions
+       ``WindowFromEnableWrite`` and ``NoLockWithoutEnable``
+     - passes
+   * - The last code word and the CRC word of a table arrive back to back,
+       the CRC word 7 cycles before the swap period. The good verdict waited
+       for the last code entry to leave the buffer pipeline, so the line
+       ended ``TABLE_NOT_READY``.
+     - major
+     - The verdict no longer waits for the buffer writes, which end before
+       any swap can activate the buffer.
+     - ``crc_pair_7``, ``crc_pair_6``, ``crc_pair_5``, ``crc_pair_4``,
+       ``crc_alone_6``, assertions ``GoodWritesEnd`` and
+       ``NoActivateWhileWriting``
+     - passes
+   * - Triggers in every sample period across a line's swap, each emptying
+       the line before. Every trigger tick blocked the fetch start and
+       invalidated the registered pick, so the next line's fetch started
+       only after the last trigger and the line ended ``TABLE_NOT_READY``.
+       Retirements in every period did the same.
+     - major
+     - The pick is worked out for the state after each tick, so no run of
+       triggers or retirements holds back a start.
+     - ``fetch_under_triggers``, ``fetch_under_triggers_2``,
+       ``fetch_under_retirements``, assertion ``StartNotHeldBack``
+     - passes
+   * - A stop, an emptying trigger or a retirement gives up a good table that
+       waits for its swap. Line control dropped it without a cancel, and
+       ``CURRENT`` read fetch state 2 until the next fetch started.
+     - minor
+     - Every give-up of a good table sends the cancel.
+     - ``current_after_stop``, ``current_after_empty``,
+       ``current_after_retire``, assertion ``GoneGoodCancelled``
+     - passes
+   * - One line, then 32,800 triggers in consecutive periods. The order
+       check of the swaps took the 16-bit difference of two line numbers as
+       signed and failed at the next swap, on legal input.
+     - minor
+     - The order is checked by the distance of the last swapped line behind
+       the next line number, which holds for any number of lines between
+       two swaps.
+     - ``swaps_far_apart``, ``swaps_after_retirements``
+     - passes
+   * - The processor's ``rst_ni`` falls late in a clock period while the
+       receive beamformer streams into it. ``s_axis_tready_o`` fell between
+       edges through an asynchronous clear and reached the read pointer and
+       the count of the receive output FIFO by different paths, so they
+       could disagree, and every later beat was shifted with no flag. The
+       same held for every output of the three blocks that a neighbour
+       samples.
+     - critical
+     - The reset is asserted on a clock edge as well as released, through the
+       synchronizer and the retiming flop of every unit, and the outputs that
+       a neighbour samples are gated by the retiming flop, so they fall on
+       the third edge after ``rst_ni`` falls through a timed path. Only the
+       pulser outputs of the transmit beamformer still go low at once.
+     - ``tx_reset`` in ``make test-pair``, ``flow_reset`` and ``rx_reset`` in
+       ``make test-flow-pair``, with ``rst_ni`` falling in mid-period and a
+       check that no watched output changes between clock edges
+     - passes
 
 Transmit beamformer
 -------------------
