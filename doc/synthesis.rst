@@ -73,8 +73,18 @@ The constraints are in ``syn/constraint.sdc``.
      - 3.5 ns max, 0.3 ns min
    * - Output delay on every output
      - 3.5 ns max, 0.3 ns min
+   * - Input drive on every input but ``clk_i``
+     - ``sg13g2_buf_2``
+   * - Load on every output
+     - 20 fF
    * - False path
      - from ``rst_ni``
+
+The drive and the load stand for the neighbour's flop and the wire to it, so
+the port paths are timed into a real load and from a real edge. They are the
+same for units and block tops. The configuration exports ``NBF_SDC_SCOPE``,
+``block`` for a block top (``nbf_top``, ``nbf_tx_top``, ``nbf_flow_top``)
+and ``unit`` for a unit laid out alone, and the SDC stops when it is missing.
 
 The only exception is the false path from ``rst_ni``. The pin drives nothing
 but the first of the two flops in ``nbf_rst_sync``, which synchronize it, so
@@ -384,7 +394,7 @@ from the others, and the SDC gives the reason beside it. Before the retiming
 flop, the register file's reset input reached about 3,000 flops through a
 chain of 16 buffers inside the 3.5 ns budget and missed recovery by 0.020 ns.
 The false path from ``rst_ni`` and the budgets from the ideal clock apply to
-``nbf_top`` only.
+the block tops only.
 
 Hold repair still adds a buffer to many short paths, because the 0.25 ns
 uncertainty also applies to hold and the flow repairs to a 0.2 ns margin.
@@ -903,6 +913,67 @@ beside simulations that kept the machine loaded about threefold.
        was at 20 % after 45 minutes, so it could not have finished in the
        time available and was stopped. It counts as no attempt
      - stopped after 2 h
+
+Layout with port drive and load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit below ran with the drive and load of the constraints table, and
+with the unit budgets chosen from the configuration rather than from the
+design name. The ingest, the table fetch and line control had RTL changes of
+their own (the lock start, the good verdict of the table fetch, the fetch
+pick and the cancel of a given-up table), and every unit has the reset
+retiming flop that samples the synchronized reset on the clock. The table
+fetch and the first ingest run are on ``aecdd3e``, before that reset change.
+Two layouts ran side by side with four threads each, beside the simulations
+of the test suite.
+
+.. code-block:: text
+
+   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
+   ingest          2731      0      41249      1.487      2.799     0.401     0.185     0        0  met    aecdd3e
+   table_fetch    16741      8     958996     -0.301      2.512     0.354     0.065     0        0  FAIL   aecdd3e
+   ingest          2728      0      41125      1.306      2.805     0.447     0.178     0        0  met    29204d7
+   delay_gen       3225      0      50317      1.346      2.439     0.419     0.176     0        0  met    29204d7
+   sum             7870      0     128186      1.238      2.799     0.392     0.168     0        0  met    29204d7
+   stream_out     22136      0     387879      1.830      2.817     0.393     0.157     0        0  met    29204d7
+   sample_mem      9019      2     339870      0.512      2.970     0.344     0.127     0        0  met    4251fdd
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Run time
+   * - ``table_fetch``, fifth run, hold margin 0.5 ns
+     - fails on setup. The larger margin cleared hold at the macro inputs
+       (+0.354 ns slow, +0.065 ns fast), but hold repair put 882 buffers in,
+       three of them (2.1 ns) on the path from ``start_i`` through the
+       reader's start select into ``m_axi_araddr_o``, which also has to meet
+       setup after the 3.5 ns input budget. That path ends at -0.301 ns at
+       the slow corner (TNS -2.77 ns), and a 1.54 ns transition on the
+       select net, a drive-2 NAND into eight loads, adds about 1 ns. The
+       margin applies to every endpoint of the unit, and the flow has no
+       margin for the macro pins alone. This is the second counted attempt
+       since the hold failure of the fourth run, so the unit is listed as
+       missed
+     - 35 min
+   * - ``stream_out``, ``ingest``, ``delay_gen``, ``sum``, ``sample_mem``
+     - pass. Setup slack at the slow corner is 0.07 to 1.0 ns lower than on
+       ``a4011f8`` (the ingest +1.306 ns against +2.303 ns, the sample memory
+       +0.512 ns against +0.990 ns). The port drive and load and the reset
+       retiming flop both changed in between, and the runs do not separate
+       the two
+     - 42, 12, 6, 13 and 17 min
+   * - ``line_ctrl``, sixth run
+     - stopped. -0.78 ns of setup at the slow corner after global routing
+       (TNS -44.86 ns), from ``tf_result_i`` through the tag match of the
+       fetch result and the fetch pick, which is now worked out for the state
+       after the tick, into ``fetch_ptr_q``, about 25 cell levels after the
+       3.5 ns input budget. Detailed routing had 48,898 violations after its
+       first iteration, as many as the fifth run, and the run was stopped in
+       the second. Registering the result at the entry of line control would
+       take the input off the path
+     - stopped after 1 h 10 min
+
 
 Gate-level check
 ----------------

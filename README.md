@@ -225,40 +225,43 @@ of the CI targets come from runs of those targets on the tree as merged.
 | --- | --- | --- |
 | Lint | Verilator `-Wall` and slang clean at 64 x 4 and 16 x 2 | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | `make elab` |
-| Top-level tests | 103 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass. `trigger_edges` and `trigger_wrap` take triggers at the edges of the lock, `ENABLE`, `STOP`, a commit and the write index wrap | `make test-top` |
+| Top-level tests | 118 runs, directed and random on fixed seeds, with random initial state and assertions on, all pass. `trigger_edges` and `trigger_wrap` take triggers at the edges of the lock, `ENABLE`, `STOP`, a commit and the write index wrap. `lock_needs_enable` starts the ADC after a commit with `ENABLE` clear, `crc_pair_7` to `crc_pair_4` and `crc_alone_6` place the last table words in exact cycles before the swap, `fetch_under_triggers` and `fetch_under_retirements` run a trigger or a retirement in every sample period across a swap, `current_after_stop`, `current_after_empty` and `current_after_retire` read `CURRENT` after a good table is given up, and `swaps_far_apart` and `swaps_after_retirements` put 32,800 lines between two swaps | `make test-top` |
 | Unit tests | sample memory (4 x 4 and 4 x 2, 6 runs) and delay generator (8 seeds) pass | `make test` |
 | Table fetch time, largest table (4,866 words) at 64-cycle read latency | 2,464 sample periods from an aligned base, from 0x0FF8 and with a packed stride, and 2,467 right after two lines with the smallest tables (target under 2,500), four beams on every sample meanwhile | `make test` (`fetch_time`, `fetch_after_small`) |
 | Fault campaign: one table word in 1,000 corrupted, saturating bursts on up to 8 channels, early triggers | 1,240 lines on 7 fixed seeds (six reduced runs of 200 lines, one full-size run of 40): 626 damaged, all flagged, 614 clean, all bit-exact, 600,952 beats compared, 0 mismatches, 0 hangs | `make faults` |
 | Largest tables at a trigger period of 2,600 with one early trigger 1,500 periods into a line, the period restarting there | only the cut line and the early line are hit | `make test` (`table_stream_2600`) |
 | Soak: random frames, table damage and error responses, read latency changes, early, late and missing triggers, stops and commits with new modes, masks and coefficients, channel events, stream stalls and register traffic in one run | 50 seeds (25 at 16 x 2, 25 at 64 x 4), all pass with no hang on commit `810b5cd` (70 min with two jobs), and again on `fe6f192` with the table flags of retired lines checked. On an earlier tree, before the fetch pick of line control was registered, the same seeds gave 8,524 lines, 1.68 million beats compared, 186 truncated lines and 56 merged runs. Three seeds run in `make test` | `make soak` |
 | Line queue worst case (watchdog 1, triggers at the shortest spacing, longest line, stream stalled) | 752 lines, 752 end-of-line beats in order, queue peak 30 of 32 (bound 30) | `make test` (`queue_worst`) |
-| Coverage of the receive RTL | 99.5 % of lines (384 of 386) and 99.0 % of branches (693 of 700) over the 103 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
+| Coverage of the receive RTL | 99.5 % of lines (390 of 392) and 98.9 % of branches (718 of 726) over the 118 top-level runs (target 90 %), 63 of 64 cover points hit, `C_IrqCounterSat` waived for the `regs_counters` proof | `make coverage` |
 | Formal proofs | 14 of 15 proofs pass: register counters saturate and never wrap, interrupt clear race, frame and coefficient commit, no fetch start in a commit cycle, fetch beat and burst accounting (unbounded), fetch line tags (bounded at 16 cycles with two bursts outstanding), output FIFO, status queue and merge counter lose and duplicate nothing, every trigger and retirement gets exactly one record in order (at product size, split by queue slot into `line_records_0` to `line_records_3`, each assuming that all invariants of the four held in the cycle before), the line queue bound and the time from a trigger or retirement to its record at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`: at most 4 entries, every record within 16 periods), sample memory writes and reads (bounded at 80 cycles). `line_queue`, the same bound (30) and record time at product size, has no verdict and is listed in `dv/formal/known_failures.txt` | `make formal` |
-| Mutants, all 33 rows | 29 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed. m10 left when the register file's write decode moved into registers made in the setup phase and its line was gone, and a fourth draw (seed `nara`) added m35 and m36, both killed when run alone (`dv/mutants/run.sh m35 m36`); the other rows' verdicts are those of the last full run, before that change | `make mutants` |
+| Mutants, all 33 rows | 29 killed, 2 proved equivalent by eqy (m24 at 2 x 4, m26 at 16 x 2), 2 waived with reasons (m01, m15). m07 left the table when the fetch start of line control was rewritten and its line was gone, and a second draw (seed `kobe`) added m31 and m32, both killed. m08 left when the constant `Gap` of line control became the parameter `GAP` and its line was gone, and a third draw (seed `sendai`) added m33 and m34, both killed. m10 left when the register file's write decode moved into registers made in the setup phase and its line was gone, and a fourth draw (seed `nara`) added m35 and m36, both killed | `make mutants` |
 | Accuracy, 0 degree line, four beams, full and half table | 0.662 % PRD of the RTL output against a double-precision delay-and-sum (target 1 %) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth` |
-| Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth NBF_NCH=16 NBF_NBEAM=2` |
+| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis. The constraints then had no port drive or load | `make synth` |
+| Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis. The constraints then had no port drive or load | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
-| Layout, stream output | 22,256 cells, every net routed, no DRC violation, setup +1.895 ns (slow) and +2.816 ns (fast), hold +0.356 ns (slow) and +0.140 ns (fast) at 96 MHz, on commit `a4011f8` | `make pnr UNIT=stream_out` |
-| Layout, ingest (2 channels) | 2,848 cells, every net routed, no DRC violation, setup +2.303 ns (slow) and +2.804 ns (fast), hold +0.426 ns (slow) and +0.178 ns (fast), on commit `a4011f8` | `make pnr UNIT=ingest` |
-| Layout, table fetch (16 channels, 2 beams, 8 macros) | fails on hold: 13,941 cells, every net routed, no DRC violation, setup +0.716 ns (slow) and +2.837 ns (fast), hold -0.207 ns (slow) and -0.141 ns (fast) at 122 SRAM macro inputs, on commit `13abafe` | `make pnr UNIT=table_fetch` |
-| Layout, register file (2 channels) | missed, see Layout in the known issues. Best at the end of the flow: 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered. On the release RTL (`a4011f8`): -0.011 ns after global routing | `make pnr UNIT=regs` |
-| Layout, delay generator (2 channels, 2 beams) | 3,271 cells, every net routed, no DRC violation, setup +1.693 ns (slow) and +2.581 ns (fast), hold +0.423 ns (slow) and +0.176 ns (fast), on commit `a4011f8` | `make pnr UNIT=delay_gen` |
-| Layout, summation (2 channels, 2 beams) | 7,874 cells, every net routed, no DRC violation, setup +1.605 ns (slow) and +2.771 ns (fast), hold +0.382 ns (slow) and +0.168 ns (fast), on commit `a4011f8` | `make pnr UNIT=sum` |
-| Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,132 cells, every net routed, no DRC violation, setup +0.990 ns (slow) and +2.917 ns (fast), hold +0.416 ns (slow) and +0.123 ns (fast), every shape of `VDD` and `VSS` connected, worst IR drop 3.50 mV, on commit `a4011f8` | `make pnr UNIT=sample_mem` |
+| Layout, stream output | 22,136 cells, every net routed, no DRC violation, setup +1.830 ns (slow) and +2.817 ns (fast), hold +0.393 ns (slow) and +0.157 ns (fast) at 96 MHz, on commit `29204d7` | `make pnr UNIT=stream_out` |
+| Layout, ingest (2 channels) | 2,728 cells, every net routed, no DRC violation, setup +1.306 ns (slow) and +2.805 ns (fast), hold +0.447 ns (slow) and +0.178 ns (fast), on commit `29204d7` | `make pnr UNIT=ingest` |
+| Layout, table fetch (16 channels, 2 beams, 8 macros) | missed after two attempts, see Layout in the known issues. Best figure, the second attempt: 16,741 cells, every net routed, no DRC violation, setup -0.301 ns (slow, TNS -2.77 ns) and +2.512 ns (fast), hold +0.354 ns (slow) and +0.065 ns (fast), on commit `aecdd3e`, before the reset change of `905bfbc` | `make pnr UNIT=table_fetch` |
+| Layout, line control (2 channels, 2 beams) | missed, see Layout in the known issues. -0.78 ns of setup (slow) after global routing, 48,898 violations after the first iteration of detailed routing, where the run was stopped, on commit `4251fdd` | `make pnr UNIT=line_ctrl` |
+| Layout, register file (2 channels) | missed, see Layout in the known issues. Best at the end of the flow: 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered and without the port drive and load. On the release RTL (`a4011f8`): -0.011 ns after global routing | `make pnr UNIT=regs` |
+| Layout, delay generator (2 channels, 2 beams) | 3,225 cells, every net routed, no DRC violation, setup +1.346 ns (slow) and +2.439 ns (fast), hold +0.419 ns (slow) and +0.176 ns (fast), on commit `29204d7` | `make pnr UNIT=delay_gen` |
+| Layout, summation (2 channels, 2 beams) | 7,870 cells, every net routed, no DRC violation, setup +1.238 ns (slow) and +2.799 ns (fast), hold +0.392 ns (slow) and +0.168 ns (fast), on commit `29204d7` | `make pnr UNIT=sum` |
+| Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,019 cells, every net routed, no DRC violation, setup +0.512 ns (slow) and +2.970 ns (fast), hold +0.344 ns (slow) and +0.127 ns (fast), on commit `4251fdd`. The power check was not read for this run | `make pnr UNIT=sample_mem` |
 
 The accuracy study, its scenario and the segment counts are in
 `doc/accuracy.rst`. The tables of the scenario need 373 to 396 segments per
 beam at a bound of 3/16 sample. The accuracy and delay figures were measured
 again on commit `0f8d678` with the same figures
-as on `810b5cd`. The synthesis at both sizes, the gate-level check and the
-layouts named in their rows ran on `a4011f8`. The register file, line
-control, the table fetch reader and the reset retiming flop changed after it
-(commits `86772a8`, `7082c3c`, `13abafe` and `36256b8`), and neither
-synthesis nor the gate-level check has run on that RTL.
+as on `810b5cd`. The synthesis at both sizes and the gate-level check ran
+on `a4011f8`. The register file, line control, the table fetch reader and the
+reset retiming flop changed after it (commits `86772a8`, `7082c3c`, `13abafe`
+and `36256b8`), and so did the ingest, the table fetch, line control and the
+reset of every unit later, and neither synthesis nor the gate-level check has
+run on that RTL. The layouts ran on the commits named in their rows, with the
+port drive and load of `syn/constraint.sdc`.
 
 ### Transmit beamformer
 
@@ -270,7 +273,7 @@ synthesis nor the gate-level check has run on that RTL.
 | First level at `FireLatency + delay`, receive trigger at `FireLatency + T0_OFFSET` | exact in every cycle of every test, delays 0 to 8,191 and waveforms up to 32 steps of 63 cycles | `make test-tx` (`longest_delay`, `longest_wave`) |
 | Fault campaign: one descriptor word in 1,000 corrupted, AXI error responses, random inhibits and early syncs | 2,463 events on 6 fixed seeds: 108 damaged, all skipped and flagged, 1,984 clean, all bit-exact, 0 mismatches, 0 hangs, no element driven from a damaged descriptor. A seventh run with a planted expectation fails as it should | `make tx-faults` |
 | Pairing with the receive beamformer: inhibits, bad descriptors, late, missing and early syncs, a commit of both blocks, a slot skipped for `BUSY`, a `STOP`, and a reset of the transmit block alone with `rst_ni` falling between clock edges | 15 runs (13 at 16 elements, two at 64), every receive line maps to its event, `TX_SKIPPED` on exactly the lines of skipped slots, no line lost or duplicated, every end-of-line beat exact and every line's data bit-exact against the receive beamformer's reference model. In every run no transmit output that clocked logic samples changes between clock edges, and the reset runs assert `rst_ni` in mid-period, which is how a zero-delay simulation shows a reset tearing its neighbour. No reset-domain check was run | `make test-pair` |
-| Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (165 of 165) and 98.9 % of branches (269 of 272) over the 62 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
+| Coverage of `rtl/nbf_tx_*.sv` | 100.0 % of lines (166 of 166) and 98.9 % of branches (271 of 274) over the 64 transmit runs (target 90 %), with three exclusions, each with its reason in `dv/coverage/tx_exclusions.txt`, and all 31 cover points of the transmit test plan hit | `make coverage` |
 | Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` unbounded by k-induction for any effective frame settings (one record per slot in order, fire only with a good head entry of the slot's own event and never into a clamping array, one trigger per slot with the receive flag, progress), `tx_fetch` unbounded at 2 elements (fetch order, one burst, beat accounting, two entries, ready head), all pass (`tx_seq` 285 s and `tx_fetch` 64 s on a loaded machine) | `make formal` |
 | Frame number wrap at the shortest interval | `frame_wrap` at 16 elements: 65,540 slots of 256 cycles through the 16-bit wrap of the frame number, records and descriptor addresses checked on both sides of it, passes (686 s and 794 s of CPU time in two runs) | `make soak` |
 | Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
@@ -289,10 +292,10 @@ synthesis nor the gate-level check has run on that RTL.
 | Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
 | Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 13 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure, a reset of the processor alone and of the receive block alone inside a line with `rst_ni` falling between clock edges, and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives (except across the processor's own reset, where the model alone checks), every output beat matches the model, and no output of either block that the other or an APB master samples changes between clock edges, with `rst_ni` asserted in mid-period in the reset runs. No reset-domain check was run | `make test-flow-pair` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (f01, f20), 2 waived with reasons (f05, f18) | `make mutants` |
-| Synthesis, 4 beams | 211,259 cells after fanout repair, 3.31 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.478 ns at the slow corner at 96 MHz, 0 failing endpoints, worst paths in the autocorrelator's wall filter products and the decimator's accumulators at 41 cell levels, 4,839 s for synthesis on a machine loaded about threefold, on commit `4d7eb37`, whose processor RTL is the one on main except the keep attribute of the reset retiming flop (commit `36256b8`), without which the per-unit retiming flops came out merged into one. Hold is -0.458 ns at the fast corner before clock tree synthesis | `make synth-flow` |
+| Synthesis, 4 beams | 209,653 cells after fanout repair, 3.30 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.114 ns at the slow corner at 96 MHz with the block-top budgets and the port drive and load, 0 failing endpoints, worst paths from the decimator's tail flag into its accumulators at 40 cell levels, 524 s for synthesis, on commit `4558513`, whose processor RTL is that of main before the reset change (the retiming flops and the gated `m_axis_tvalid_o` and `irq_o` of commit `905bfbc`). Hold is -0.462 ns at the fast corner before clock tree synthesis | `make synth-flow` |
 
-The figures of the CI targets are from `.ci/run` on commit `6924700`, and the
-accuracy figures from `make flow-accuracy` on the same commit.
+The figures of the CI targets are from `.ci/run` on commit `712e665`, and the
+accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 ## Known issues
 
@@ -300,7 +303,7 @@ accuracy figures from `make flow-accuracy` on the same commit.
 
 | Item | Reason |
 | --- | --- |
-| Layout | Five of the nine units pass `make pnr` on the release RTL (commit `a4011f8`): the stream output, the ingest, the delay generator, the summation and the sample memory. The table fetch fails. Its start from line control now only selects between reader counts made without it (commit `13abafe`, proved equivalent to the old reader with a Yosys equivalence check), and its fourth run, on `13abafe`, was the first to reach the end of the flow: 13,941 cells, every net routed, no DRC violation, setup +0.716 ns (slow) and +2.837 ns (fast), but hold -0.207 ns (slow) and -0.141 ns (fast) at 122 endpoints, the data and address inputs of its SRAM macros, whose library hold time is 0.98 ns. Hold is repaired with a margin of 0.2 ns up to global routing, and nothing repairs it after detailed routing, where the clock to the macros arrives later. That run counts as its first attempt. The register file and line control have the RTL fixes for the paths that failed their last runs (commit `86772a8`: the APB address is decoded into registers in the setup phase, so the access phase writes from flops; commit `7082c3c`: every queue entry's swap test compares its `w0` with one register, `swap_w0_q`, made the cycle before, so no path runs from `period_i` into the queue), but neither was laid out again. Their last figures: the register file had -0.011 ns after global routing on that decode and detailed routing stuck at 57 violations, with -0.425 ns from its first run as the best figure at the end of the flow; line control had -0.014 ns after global routing from `period_i` into the swap tests and 47,842 violations after the first iteration of detailed routing. The interpolator had +0.050 ns of setup slack after global routing in a fourth run on the release RTL, but it was stopped at 20 % of the first iteration of detailed routing, 45 minutes in, because it could not have finished in the time left, so it is no attempt and no run of the interpolator has finished detailed routing. The figures and causes are in `doc/synthesis.rst`. |
+| Layout | With the port drive and load of `syn/constraint.sdc`, five units pass `make pnr` to the end of the flow on main's RTL: the stream output, the ingest, the delay generator and the summation on `29204d7`, and the sample memory on `4251fdd`. The table fetch missed after two counted attempts. The first (`13abafe`) missed hold by -0.207 ns at 122 data and address inputs of its SRAM macros, whose library hold time is 0.98 ns, because the clock reaches the macros later after detailed routing and nothing repairs hold after it. The second (`aecdd3e`, before the reset change) raised the unit's hold margin to 0.5 ns, which cleared the macro pins but put three delay cells (2.1 ns) on the path from `start_i` through the reader's start select into `m_axi_araddr_o`, which ended at -0.301 ns of setup at the slow corner. A hold margin for the macro pins alone, which the flow does not offer, or a register between the start select and the address would be the next step. Line control missed too. Its run on `4251fdd` had -0.78 ns of setup slack at the slow corner after global routing (TNS -44.86 ns), from the fetch result input `tf_result_i` through the result's tag match and the fetch pick into `fetch_ptr_q`, about 25 cell levels after the 3.5 ns input budget, and detailed routing had 48,898 violations after its first iteration, where the run was stopped. Its fifth run (before the fetch pick was worked out for the state after the tick, and without the port drive and load) had reached -0.014 ns after global routing and 47,842 violations after the first iteration, its best figure, and no run of line control has finished detailed routing. Registering the fetch result at the entry of line control would take the input off that path and move every result one cycle later, which the table deadline can spare, because the good verdict now comes one cycle before the 6-cycle rule needs it. The register file and the interpolator were not laid out again. The register file's last figures are -0.011 ns after global routing on the release RTL and -0.425 ns at the end of the flow on `b768dc6`, both before its write decode was registered and without the port drive and load, and no run of the interpolator has finished detailed routing. The figures and causes are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
@@ -318,7 +321,7 @@ accuracy figures from `make flow-accuracy` on the same commit.
 | Table flags of retired runs | Lines retired behind one line share a single set of table flags in the line queue, so when their tables ended differently, each reports only the flags they all have (see Watchdog in the specification). Keeping each line's flags would take an entry per retired line, and behind a long line a short `WATCHDOG` retires more lines than the 32 entries can hold. |
 | Records draining into the FIFO | A data beat is dropped while end-of-line records wait to enter the output FIFO, also while they drain into a FIFO that has room. The soak test's model does not time the stream, so it accepts truncated and merged lines near stall windows and bursts of end-of-line beats and checks them with looser rules (fewer beats than the line length, matching the model, one set of flags per merged run). |
 | Lane parameter flops | The next-line and active parameter sets of the 256 lanes are about 20,000 flops, because all lanes must switch in one cycle at the swap. |
-| CI run time | `.ci/run` on a clean clone with an empty HOME took 20 minutes 33 seconds (commit `107ffdc`, both blocks) on an eight-core machine that was running two layouts beside it, within the half hour that `make ci` aims at. The proofs start at once. The longest are `line_queue`, which its own limit stops after 10 minutes, and `sample_mem` (267 s). The mutants of both blocks took 298 s and 180 s. |
+| CI run time | `.ci/run` on a clean clone with an empty HOME took 31 minutes 23 seconds (commit `712e665`, all three blocks) on an eight-core machine that was running three layouts of four threads beside it, a little over the half hour that `make ci` aims at. The proofs start at once. The longest is `line_queue`, which its own limit stops after 10 minutes. The mutants of the three blocks took 278 s, 201 s and 163 s. |
 
 ### Transmit beamformer
 
