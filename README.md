@@ -305,6 +305,9 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 | --- | --- |
 | Layout | With the port drive and load of `syn/constraint.sdc`, five units pass `make pnr` to the end of the flow on main's RTL: the stream output, the ingest, the delay generator and the summation on `29204d7`, and the sample memory on `4251fdd`. The table fetch missed after two counted attempts. The first (`13abafe`) missed hold by -0.207 ns at 122 data and address inputs of its SRAM macros, whose library hold time is 0.98 ns, because the clock reaches the macros later after detailed routing and nothing repairs hold after it. The second (`aecdd3e`, before the reset change) raised the unit's hold margin to 0.5 ns, which cleared the macro pins but put three delay cells (2.1 ns) on the path from `start_i` through the reader's start select into `m_axi_araddr_o`, which ended at -0.301 ns of setup at the slow corner. A hold margin for the macro pins alone, which the flow does not offer, or a register between the start select and the address would be the next step. Line control missed too. Its run on `4251fdd` had -0.78 ns of setup slack at the slow corner after global routing (TNS -44.86 ns), from the fetch result input `tf_result_i` through the result's tag match and the fetch pick into `fetch_ptr_q`, about 25 cell levels after the 3.5 ns input budget, and detailed routing had 48,898 violations after its first iteration, where the run was stopped. Its fifth run (before the fetch pick was worked out for the state after the tick, and without the port drive and load) had reached -0.014 ns after global routing and 47,842 violations after the first iteration, its best figure, and no run of line control has finished detailed routing. Registering the fetch result at the entry of line control would take the input off that path and move every result one cycle later, which the table deadline can spare, because the good verdict now comes one cycle before the 6-cycle rule needs it. The register file and the interpolator were not laid out again. The register file's last figures are -0.011 ns after global routing on the release RTL and -0.425 ns at the end of the flow on `b768dc6`, both before its write decode was registered and without the port drive and load, and no run of the interpolator has finished detailed routing. The figures and causes are in `doc/synthesis.rst`. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
+| Buffer writes before activation | The good verdict of the table fetch does not wait for the buffer writes. The last row write lands in the cycle before the earliest activation that line control can give, with no cycle to spare. The assertions `GoodWritesEnd` and `NoActivateWhileWriting` check it in every test, but no proof covers it (`fetch_tags` replaces the buffers by a stub), and a shorter path from result to activation in line control would break it. |
+| Port latency figures | The latencies that the specification gives from a compute period to its data beat at the port (20 cycles, 19 at 16 x 2) and to an end-of-line beat (21 and 20) were measured with a monitor outside the testbench on the RTL before the fixes of the lock start, the table deadline, the fetch pick and the reset, and no test checks them. |
+| `CURRENT` after a give-up | The specification gives no cycle in which the fetch state in `CURRENT` returns to 0 after a good table is given up. `current_after_empty` and `current_after_retire` read it from the second period after the give-up on. |
 | Steered accuracy lines miss 1 % PRD | With the scatterers on the array axis, the lines steered at 20 degrees pass beside them and carry only sidelobe energy, and the 1/16-sample delay rounding alone gives 11.7 % and 3.6 %. The target and the 512-segment limit stand. |
 | Line queue proof undecided at product size | `line_queue` states the line queue bound of 30 and the time from a trigger to its end-of-line record as induction invariants of line control with the real line timing, without assuming the bound. Its helper invariants tie the registered fetch pick, write index, cut, trigger permission and swap test, the copies of the newest triggered line's `w0` and length and the phase copy that selects the shared read ports to the state they were taken from. Its base case passes, but bitwuzla was still running after 42 minutes of CPU time on the induction step (76 minutes on a loaded machine, no limit), so `make formal` stops it after 10 minutes. Checked one assertion at a time on an earlier harness, 42 of 51 closed within 150 s each and none gave a counterexample. The nine that did not are the age and position bounds over all 32 queue slots. The same harness passes at `GAP` 2, `LAG` 7, `MAX_LEN` 6 and a queue of 4 entries (`line_queue_small`), the smallest line timing at which triggers, retirements, empty lines and cuts still meet, with the bound derived the same way (4) and every record within `LAG + MAX_LEN + 3` = 16 periods. `LAG`, `GAP`, `MAX_LEN` and the queue depth are parameters of line control for this, with the package values as defaults. Until the product proof closes, its bound rests on the derivation in `doc/design.rst`, on the small proof, on `queue_worst` and on the assertions `QueueWithinBound` and `LineRecordInTime` in every test. |
 | Swap test of line control | Each queue entry tests in phase 0 whether its `w0` is the one write index that swaps at the next tick (`period - (LAG - GAP - 1)`), which takes one subtractor instead of one per entry. A pending line therefore swaps at exactly that tick. If it ever missed it, the line would never swap and would hold the queue until reset, where the age compare it replaced would only have swapped late. The line timing makes the miss impossible at the product values, which `line_queue_small` proves at small values, and the assertion `SwapOnTime` checks at every swap in every test. Line control does not check at elaboration that `GAP` is at least 2, `LAG` at least `2 GAP + 2` and the queue depth a power of two that holds the bound, which the argument needs when the parameters are set away from the package values (only the proofs do that). |
