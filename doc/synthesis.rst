@@ -924,7 +924,7 @@ their own (the lock start, the good verdict of the table fetch, the fetch
 pick and the cancel of a given-up table), and every unit has the reset
 retiming flop that samples the synchronized reset on the clock. The table
 fetch and the first ingest run are on ``aecdd3e``, before that reset change.
-Two layouts ran side by side with four threads each, beside the simulations
+Two or three layouts ran side by side with four threads each, beside the simulations
 of the test suite.
 
 .. code-block:: text
@@ -937,6 +937,7 @@ of the test suite.
    sum             7870      0     128186      1.238      2.799     0.392     0.168     0        0  met    29204d7
    stream_out     22136      0     387879      1.830      2.817     0.393     0.157     0        0  met    29204d7
    sample_mem      9019      2     339870      0.512      2.970     0.344     0.127     0        0  met    4251fdd
+   tx             37322      0     672063     -0.111      2.007     0.556     0.123     0        0  FAIL   4251fdd
 .. list-table::
    :header-rows: 1
 
@@ -963,6 +964,16 @@ of the test suite.
        retiming flop both changed in between, and the runs do not separate
        the two
      - 42, 12, 6, 13 and 17 min
+   * - ``tx``, second run
+     - fails on setup, the first transmit run to reach the end of the flow.
+       37,322 cells, detailed routing from 26,709 violations to none in eight
+       iterations, no unrouted net. Setup -0.111 ns at the slow corner (TNS
+       -0.13 ns) from ``paddr_i`` into the register file's read data
+       register, after -0.03 ns after global routing into its error log
+       memory, both through the APB address decode after the 3.5 ns input
+       budget. Hold +0.556 ns slow and +0.123 ns fast. The reset recovery
+       paths of the first run pass with +5.3 ns
+     - 56 min
    * - ``line_ctrl``, sixth run
      - stopped. -0.78 ns of setup at the slow corner after global routing
        (TNS -44.86 ns), from ``tf_result_i`` through the tag match of the

@@ -330,7 +330,7 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout | The first layout of the whole block at 16 elements (31,413 cells after synthesis, commit `7869185`, before the last fetch and sequencer changes) had -0.36 ns of setup slack after global routing, on the reset recovery paths from the reset synchronizer to the channel flops. That run was stopped in the second iteration of detailed routing (24,221 violations after the first). Every unit and the pin synchronizers now take the reset through a retiming flop of their own at their entry, as in the receive beamformer, but no transmit layout has run since, and none has reached the end of the flow. A first `make synth-tx` of that RTL merged the five retiming flops into one, because Yosys shares identical flops once the block is flattened. The flop now carries a keep attribute on its process as well, which keeps one flop per instance in a small Yosys check. `make synth-tx` has not been run again since. |
+| Layout | The whole block at 16 elements (`make pnr UNIT=tx`) reached the end of the flow for the first time on commit `4251fdd`, with the port drive and load: 37,322 cells, every net routed, no DRC violation, hold +0.556 ns (slow) and +0.123 ns (fast), but setup -0.111 ns at the slow corner (TNS -0.13 ns, +2.007 ns fast), so it misses. The worst paths run from `paddr_i` after the 3.5 ns input budget into the register file, to its read data register and, after global routing (-0.03 ns), to the error log memory. Decoding the APB address into registers in the setup phase, as the receive register file does, would take the input off these paths. The earlier run on `7869185` had -0.36 ns after global routing on the reset recovery paths and was stopped in detailed routing. `make synth-tx` has not been run on the current RTL, and its row is from commit `8cc799b`, without the port drive and load. |
 | Proof scope | `tx_seq` and `tx_fetch` are unbounded proofs by k-induction for any effective frame settings, but the sequencer's harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span above `FireLatency` within the interval), and `tx_fetch` runs at 2 elements with the descriptor checker replaced by a free outcome and frames at base 0 and stride 256. |
 | Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
