@@ -857,8 +857,11 @@ their byte lane is written. Unused bits read 0.
      - ``CURRENT``
      - RO
      - 0
-     - 12:0 position of the next line, 0 while the block is not running; 31:16
-       number of the last end-of-line beat taken from the input
+     - 12:0 position of the next line. While the block is not running, the
+       position that the next line number gives (see Alignment) when
+       ``CHECK_NUMBERS`` is set, and 0 when it is clear or before the first
+       end-of-line beat after a reset; 31:16 number of the last end-of-line
+       beat taken from the input
    * - 0x080
      - ``ERRLOG_HEAD``
      - RO

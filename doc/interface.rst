@@ -398,7 +398,14 @@ One table is pending at a time. It belongs to the oldest line that has not
 swapped and has not had its table given up. Its fetch starts when the previous
 pending table is activated at its swap, rejected, cancelled or discarded, or
 when its line is retired. Its first burst is requested 6 to 8 cycles after
-that event, or later while four bursts of an earlier fetch are outstanding.
+the first cycle of the swap period that activates the previous table, 5 to 6
+cycles after the first cycle of the swap period that gives it up, 8 to 10
+cycles after the cycle in which the failing beat of a rejection is accepted, 5
+to 7 cycles after the access phase of the write whose commit or stop discards
+it, and 6 to 8 cycles after the first cycle of the sample period of a trigger
+or retirement that cancels it or retires its line. It comes later while the
+read address channel still holds a request of an earlier fetch or four bursts
+of earlier fetches are outstanding.
 The fetch reads the table with AXI4 INCR bursts of
 64-bit beats, with up to four bursts outstanding. A burst ends at the next
 512-byte boundary or at the last word requested so far, so it is at most 64
@@ -468,7 +475,8 @@ frees its buffer, and the next table's fetch starts at once.
 
 The fetch can run up to four lines ahead of the triggers. When the tables of
 four untriggered lines have all been rejected, the next fetch waits until a
-trigger or a retirement takes the oldest of those lines.
+trigger or a retirement takes the oldest of those lines, and its first burst is
+requested 6 to 8 cycles after the first cycle of that sample period.
 
 Table format
 ~~~~~~~~~~~~

@@ -196,12 +196,12 @@ class nbf_tests_table_time extends nbf_tests_edges;
     env.run(1'b0);
 
     if (!env.model_only) begin
-      // The fetch of B's table starts when A's table is activated at its swap. The specification
-      // gives no cycle count from there to the first request, so we allow 16 cycles.
+      // The fetch of B's table starts when A's table is activated at its swap, and its first
+      // request comes 6 to 8 cycles after the first cycle of A's swap period.
       swap_a  = env.adc.base + 2 * longint'(w0 + int'(Lag - Gap));
       request = first_request(f.base + f.stride);
       if (request < 0) nbf_log::error($sformatf("%s: B's table was never requested", test));
-      else if (request < swap_a || request > swap_a + 16)
+      else if (request < swap_a + 6 || request > swap_a + 8)
         nbf_log::error($sformatf(
                        "%s: B's table first requested %0d cycles after A's swap period began",
                        test,
