@@ -164,8 +164,16 @@ clean:
 NBF_NCH   ?= 64
 NBF_NBEAM ?= 4
 
-.PHONY: synth synth-tx
+# Every block at its full size, one after the other. A block whose setup
+# fails at the slow corner fails the target, and the others still run.
+.PHONY: synth synth-rx synth-tx
 synth:
+	@status=0; for block in synth-rx synth-tx synth-flow; do \
+	  $(MAKE) --no-print-directory $$block || status=1; \
+	done; exit $$status
+
+# The receive beamformer, whole, at NBF_NCH channels and NBF_NBEAM beams
+synth-rx:
 	NBF_NCH=$(NBF_NCH) NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
@@ -180,20 +188,30 @@ synth-flow:
 	NBF_BLOCK=flow NBF_NBEAM=$(NBF_NBEAM) NBF_SYN_WORK=$(abspath $(BUILD))/syn \
 	  syn/synth.sh
 
-# Layout unit by unit, one unit per run, outside CI
+# Layout unit by unit, outside CI
+# PNR_JOBS units run at once with an equal share of the cores each. Every unit
+# writes its flow output to build/pnr/<unit>.log, and the summary of all units
+# at the end gives the verdict, so a unit whose flow stopped shows as failed.
 UNIT      ?=
 PNR_UNITS := $(shell sed -n 's/^nbf_unit_\([a-z_]*\) .*/\1/p' syn/config.mk)
+PNR_JOBS  ?= 2
+PNR_CORES ?= $(shell n=$$(( $(JOBS) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
 
 .PHONY: pnr pnr-report
 pnr:
-	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  NBF_PNR_WORK=$(abspath $(BUILD))/pnr syn/pnr.sh $$unit || status=1; \
-	done; exit $$status
+	@mkdir -p $(BUILD)/pnr
+	@printf '%s\n' $(or $(UNIT),$(PNR_UNITS)) | \
+	  xargs -P $(PNR_JOBS) -I UNIT_NAME bash -c \
+	    'echo "layout UNIT_NAME: started $$(date +%T)"; \
+	     NBF_PNR_CORES=$(PNR_CORES) NBF_PNR_WORK=$(abspath $(BUILD))/pnr \
+	       syn/pnr.sh UNIT_NAME >$(abspath $(BUILD))/pnr/UNIT_NAME.log 2>&1; \
+	     echo "layout UNIT_NAME: exit $$? $$(date +%T)"'
+	python3 syn/pnr_report.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
-# Gate-level check of the reduced netlists from make synth and
+# Gate-level check of the reduced netlists from make synth-rx and
 # make synth-tx NBF_NCH=16, outside CI
 .PHONY: gls
 gls:

@@ -29,9 +29,9 @@ tx_out=$out/tx
 tx_tests=("normal_frame 2")
 
 receive() {
-  # Netlist from make synth on the RTL of this commit
+  # Netlist from make synth-rx on the RTL of this commit
   if [[ ! -f $netlist || ! -f $record ]]; then
-    echo "FAIL no netlist, run make synth NBF_NCH=$nch NBF_NBEAM=$nbeam first"
+    echo "FAIL no netlist, run make synth-rx NBF_NCH=$nch NBF_NBEAM=$nbeam first"
     return 1
   fi
   synth_commit=$(head -1 "$record")

@@ -128,3 +128,16 @@ NBF_SDC_SCOPE=block \
 
 cp "$summary" "$work/summary.txt"
 cat "$summary"
+
+# Verdict
+# Hold is left to the layout, because before clock tree synthesis the clock
+# is ideal and hold is not yet repaired.
+failing=$(sed -n 's/^Failing setup endpoints *//p' "$summary")
+if [[ ! $failing =~ ^[0-9]+$ ]]; then
+  echo "no count of failing setup endpoints in $summary"
+  exit 1
+fi
+if ((failing > 0)); then
+  echo "$nickname: setup fails at $failing endpoints at the slow corner"
+  exit 1
+fi
