@@ -151,6 +151,29 @@ activate tick to its last compute, so an idle block makes no buffer reads. Beams
 count make no reads at all. Each beam keeps three entries in flight, because
 a read takes two sample periods and the boundary compare is registered.
 
+Fetch start and cancel
+----------------------
+
+``start`` and ``cancel`` come from line control late in the cycle, so inside
+the table fetch they only make the last choice in front of each register
+they change. The fetch control makes its verdicts from registers (a failed
+word, a matching CRC), and start and cancel gate them only for the result
+and the good mark. The reader's stop is the ungated verdict or a cancel,
+because a start overrides it there anyway. In the reader a start loads the
+fetch registers, and a start or stop picks between the beat and burst counts
+of the running fetch and those of the flushed one and keeps ``ARVALID`` low.
+
+The burst address and length load for every burst that is ready, so only
+``ARVALID`` waits for a start or stop, and ``m_axi_araddr_o`` and
+``m_axi_arlen_o`` can change while ``ARVALID`` is low. The next address and
+the issued count likewise advance in the cycle of a stop, which is harmless
+because nothing reads them until the next start loads them. The
+parser sets its CRC one cycle after a start, which is safe because the
+start's kill leaves stage 2 empty in that cycle. The unit's hold margin of
+0.5 ns puts hold buffers on the paths from ``start_i`` (see Nagoya-BF
+synthesis and timing, Layout with port drive and load), and short paths leave
+room for them.
+
 Delays and windows
 ------------------
 

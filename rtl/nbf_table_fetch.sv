@@ -240,24 +240,33 @@ module nbf_table_fetch
   assign writes_pending = buffers_busy || code_valid || bnd_valid;
 
   // Fetch control
-  logic live;
+  // A start or a cancel arrives late in the cycle, so the verdicts come from
+  // registers alone and the two only gate them at the end. Where a start
+  // overrides a verdict anyway or a cancel leaves it unread (the reader, the
+  // flushes, the header and CRC flags, the result fields and the segment count
+  // of a good table), it goes in ungated.
+  logic abort;
+  logic rejecting;
+  logic finishing;
   logic reject;
   logic crc_pass;
   logic finish;
 
-  assign live = busy_q && !start_i && !cancel_i;
+  assign abort = start_i || cancel_i;
   assign word_bad = word_err_crc || word_err_axi || word_err_format;
-  assign reject = live && word_valid && word_bad;
-  assign crc_pass = live && word_valid && word_last && !word_bad;
+  assign rejecting = busy_q && word_valid && word_bad;
+  assign reject = rejecting && !abort;
+  assign crc_pass = busy_q && word_valid && word_last && !word_bad;
 
   // Good does not wait for the buffer writes. The last code entry leaves the
   // buffer pipeline two cycles after good, and line control activates a good
   // table three cycles after good at the earliest (result, swap, activation).
-  assign finish = live && crc_ok_q;
+  assign finishing = busy_q && crc_ok_q;
+  assign finish = finishing && !abort;
 
-  assign header_ok = live && word_valid && word_header && !word_bad;
-  assign kill = start_i || cancel_i || reject;
-  assign reader_stop = cancel_i || reject || finish;
+  assign header_ok = busy_q && word_valid && word_header && !word_bad;
+  assign kill = abort || rejecting;
+  assign reader_stop = cancel_i || rejecting || finishing;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,12 +280,14 @@ module nbf_table_fetch
       crc_ok_q <= 1'b0;
       hdr_seen_q <= 1'b0;
     end else begin
-      if (cancel_i || reject || finish) begin
+      if (cancel_i || rejecting || finishing) begin
         busy_q <= 1'b0;
       end
-      if (finish) begin
+      if (cancel_i) begin
+        good_q <= 1'b0;
+      end else if (finishing) begin
         good_q <= 1'b1;
-      end else if (cancel_i || activate_i) begin
+      end else if (activate_i) begin
         good_q <= 1'b0;
       end
       if (crc_pass) begin
@@ -311,13 +322,13 @@ module nbf_table_fetch
       result_o <= '0;
     end else begin
       result_valid_o <= reject || finish;
-      if (reject || finish) begin
+      if (rejecting || finishing) begin
         result_o <= '{
             tag: tag_q,
-            good: finish,
-            err_crc: reject && word_err_crc,
-            err_axi: reject && word_err_axi,
-            err_format: reject && word_err_format
+            good: finishing,
+            err_crc: rejecting && word_err_crc,
+            err_axi: rejecting && word_err_axi,
+            err_format: rejecting && word_err_format
         };
       end
     end
@@ -347,7 +358,7 @@ module nbf_table_fetch
       seg_count_o <= '0;
     end else begin
       lp_clear_o <= start_i;
-      if (finish) begin
+      if (finishing) begin
         good_segs_q <= segs;
       end
       if (activate_i) begin

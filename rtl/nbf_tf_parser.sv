@@ -370,6 +370,7 @@ module nbf_tf_parser
   logic [31:0] crc_q;
   logic [31:0] crc_next;
   logic        crc_bad;
+  logic        restart_q;
 
   nbf_crc32 u_crc32 (
       .clk_i (clk_i),
@@ -379,13 +380,19 @@ module nbf_tf_parser
       .crc_o (crc_next)
   );
 
+  // A start sets the CRC one cycle late, which keeps it off the CRC flops.
+  // Its kill leaves stage 2 empty in that cycle, so no word is lost.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      restart_q <= 1'b0;
       crc_q <= '1;
-    end else if (start_i) begin
-      crc_q <= '1;
-    end else if (s2_valid_q && s2_kind_q != KindCrc) begin
-      crc_q <= crc_next;
+    end else begin
+      restart_q <= start_i;
+      if (restart_q) begin
+        crc_q <= '1;
+      end else if (s2_valid_q && s2_kind_q != KindCrc) begin
+        crc_q <= crc_next;
+      end
     end
   end
 
@@ -486,6 +493,7 @@ module nbf_tf_parser
   end
 
   // Checks
+  `NBF_ASSERT(StartKills, start_i |-> kill_i)
   `NBF_ASSERT(CodePairs, code_valid_o |=> !code_valid_o)
   `NBF_ASSERT(SectionInRange,
               s2_valid_q && s2_kind_q == KindParam |-> s2_count_q < CountW'(param_len_q))

@@ -138,13 +138,15 @@ module nbf_tf_reader
   end
 
   // Fetch progress
+  // The address and the issued count advance for every ready burst, even in
+  // the cycle of a stop that keeps it from issuing, so the stop stays off
+  // them. Nothing reads them while no fetch is live, and a start reloads both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
       next_addr_q <= '0;
       issued_q <= '0;
       received_q <= '0;
-      words_q <= '0;
       min_words_q <= '0;
       words_known_q <= 1'b0;
     end else if (start_i) begin
@@ -158,15 +160,12 @@ module nbf_tf_reader
       if (stop_i) begin
         live_q <= 1'b0;
       end
-      if (issue) begin
+      if (issue_ready) begin
         next_addr_q <= next_addr_q + (AxiAddrW'(burst_beats) << BeatBytesLog2);
         issued_q <= issued_q + WordsW'(burst_beats);
       end
       if (own_beat) begin
         received_q <= received_q + 1'b1;
-      end
-      if (own_beat && received_q == '0) begin
-        words_q <= rdata_words_i;
       end
       if (header_ok_i) begin
         words_known_q <= 1'b1;
@@ -174,18 +173,38 @@ module nbf_tf_reader
     end
   end
 
+  // WORDS of the table, from its first beat
+  // A start leaves it alone. A first beat in the cycle of a start belongs to
+  // the old fetch, and the new fetch's own first beat replaces it before the
+  // header is accepted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_q <= '0;
+    end else if (own_beat && received_q == '0) begin
+      words_q <= rdata_words_i;
+    end
+  end
+
   // Address channel
+  // Address and length load for every ready burst, and only ARVALID waits
+  // for the start or stop. Their value while ARVALID is low does not matter.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arvalid_q <= 1'b0;
-      araddr_q  <= '0;
-      arlen_q   <= '0;
     end else if (issue) begin
       arvalid_q <= 1'b1;
-      araddr_q  <= next_addr_q;
-      arlen_q   <= 8'(burst_beats - 1'b1);
     end else if (m_axi_arready_i) begin
       arvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      araddr_q <= '0;
+      arlen_q  <= '0;
+    end else if (issue_ready) begin
+      araddr_q <= next_addr_q;
+      arlen_q  <= 8'(burst_beats - 1'b1);
     end
   end
 
