@@ -13,10 +13,7 @@ module nbf_flow_corr
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertion macro samples the reset synchronously in disable iff
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Decimated lines
     input logic                            start_i,
@@ -37,6 +34,15 @@ module nbf_flow_corr
     output logic                        eol_o,
     output flow_eol_t                   eol_info_o
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -70,8 +76,8 @@ module nbf_flow_corr
   flow_line_t line_q;
   logic       line_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_q <= '0;
       line_open_q <= 1'b0;
     end else begin
@@ -113,8 +119,8 @@ module nbf_flow_corr
   logic     [FlowDepthW-1:0] issue_depth_q;
   flow_iq_t [     NBEAM-1:0] samples_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       issue_q <= 1'b0;
       issue_beam_q <= '0;
     end else if (hit) begin
@@ -167,8 +173,8 @@ module nbf_flow_corr
   flow_iq_t                     rd_x_q;
   flow_entry_t                  entry_read;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_valid_q <= 1'b0;
     end else begin
       rd_valid_q <= issue_q;
@@ -205,8 +211,8 @@ module nbf_flow_corr
   logic signed [     WallW-1:0] wf_y_i;
   logic signed [     WallW-1:0] wf_y_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wf_valid_q <= 1'b0;
     end else begin
       wf_valid_q <= rd_valid_q;
@@ -252,8 +258,8 @@ module nbf_flow_corr
   logic signed [   FlowR1W-1:0] pr_r1_re_q;
   logic signed [   FlowR1W-1:0] pr_r1_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pr_valid_q <= 1'b0;
     end else begin
       pr_valid_q <= wf_valid_q;
@@ -292,8 +298,8 @@ module nbf_flow_corr
   logic signed [   FlowR1W-1:0] in_r1_re_q;
   logic signed [   FlowR1W-1:0] in_r1_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
     end else begin
       in_valid_q <= pr_valid_q;
@@ -334,8 +340,8 @@ module nbf_flow_corr
   logic signed [   FlowR1W-1:0] ac_r1_re_q;
   logic signed [   FlowR1W-1:0] ac_r1_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       ac_valid_q <= 1'b0;
     end else begin
       ac_valid_q <= in_valid_q;
@@ -390,8 +396,8 @@ module nbf_flow_corr
   logic signed [   FlowR1W-1:0] nw_r1_re_q;
   logic signed [   FlowR1W-1:0] nw_r1_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       nw_valid_q <= 1'b0;
     end else begin
       nw_valid_q <= ac_valid_q;
@@ -439,8 +445,8 @@ module nbf_flow_corr
 
   assign sums_due = nw_valid_q && !line_q.last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q <= 1'b0;
       defer_q <= 1'b0;
     end else begin
@@ -533,8 +539,8 @@ module nbf_flow_corr
 
   assign pkt_iq_sat = (pkt_iq_sat_q && !line_q.fresh) || eol_info_i.flags.iq_sat;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pkt_iq_sat_q <= 1'b0;
     end else if (eol_i && flow_line) begin
       pkt_iq_sat_q <= pkt_iq_sat;
@@ -558,8 +564,8 @@ module nbf_flow_corr
   assign last_start = start_i && (line_i.role == RoleFlow) && line_i.last;
   assign last_eol   = eol_i && flow_line && line_q.last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_delay_q <= '0;
       eol_delay_q <= '0;
       eol_info_q <= '0;

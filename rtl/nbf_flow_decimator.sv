@@ -11,10 +11,7 @@ module nbf_flow_decimator
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    // Lint counts disable iff in the assertion macros as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Committed FIR bank
     input logic [FlowNumCoefs-1:0][FlowCoefW-1:0] coef_i,
@@ -37,6 +34,15 @@ module nbf_flow_decimator
     output flow_eol_t                       eol_info_o
 );
 
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   `include "nbf_assert.svh"
 
   localparam int unsigned Taps = FlowAccsInFlight;
@@ -57,8 +63,8 @@ module nbf_flow_decimator
 
   assign decim_log2 = start_i ? line_i.cfg.decim_log2 : line_q.cfg.decim_log2;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_q      <= '0;
       line_open_q <= 1'b0;
     end else begin
@@ -96,8 +102,8 @@ module nbf_flow_decimator
   assign closes = pos == block_end;
   assign takes  = closes && blocks == Lead;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pos_q    <= '0;
       blocks_q <= '0;
     end else if (sample_valid_i) begin
@@ -143,8 +149,8 @@ module nbf_flow_decimator
   logic [2:0] shift_q;
   logic [2:0] take_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q <= '0;
       shift_q <= '0;
       take_q  <= '0;
@@ -176,8 +182,8 @@ module nbf_flow_decimator
   assign tail_second = tail_first_q;
   assign tail_end = tail_busy_q && tick_q == '0 && tail_left_q == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tail_busy_q  <= 1'b0;
       tick_q       <= '0;
       tail_left_q  <= '0;
@@ -221,7 +227,7 @@ module nbf_flow_decimator
   for (genvar lane = 0; lane < NBEAM; lane++) begin : gen_lane
     nbf_flow_fir_lane u_lane (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (rst_n),
         .coef_i      (coef_q),
         .load_i      (sample_valid_i),
         .sample_i    (sample_i[lane]),
@@ -245,8 +251,8 @@ module nbf_flow_decimator
   // Output strobes, counted from the cycle an I sum is finished
   logic [OutStages-1:0] eol_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_q <= '0;
       eol_q <= '0;
     end else begin
@@ -265,8 +271,8 @@ module nbf_flow_decimator
     assign lane_used[lane] = lane < (1 << line_q.cfg.beams_log2);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       count_q    <= '0;
       index_q    <= '0;
       sat_seen_q <= 1'b0;
@@ -289,8 +295,8 @@ module nbf_flow_decimator
   flow_eol_t                  eol_info_q;
   flow_eol_t                  eol_out_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_pipe_q <= '0;
       eol_info_q   <= '0;
       eol_out_q    <= '0;

@@ -12,10 +12,7 @@ module nbf_flow_estimator
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */
-    // The assertion macro samples the reset synchronously in disable iff
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Final sums of the last member
     input logic                        start_i,
@@ -37,6 +34,15 @@ module nbf_flow_estimator
     output logic                        eol_o,
     output flow_eol_t                   eol_info_o
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -84,8 +90,8 @@ module nbf_flow_estimator
   flow_line_t                line_q;
   logic       [RangeMax-1:0] range_mask;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_q <= '0;
     end else if (start_i) begin
       line_q <= line_i;
@@ -150,8 +156,8 @@ module nbf_flow_estimator
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       av1_valid_q <= 1'b0;
     end else begin
       av1_valid_q <= sum_valid_i;
@@ -184,8 +190,8 @@ module nbf_flow_estimator
   avg_t                      av2_r1_re_q;
   avg_t                      av2_r1_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       av2_valid_q <= 1'b0;
     end else begin
       av2_valid_q <= av1_valid_q;
@@ -215,7 +221,7 @@ module nbf_flow_estimator
       .WIDTH(FlowAvgW)
   ) u_log_r0 (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .value_i(av2_r0_q),
       .log_o  (log_r0_raw)
   );
@@ -232,8 +238,8 @@ module nbf_flow_estimator
   logic [      FlowAvgW-1:0] nm1_abs_re_q;
   logic [      FlowAvgW-1:0] nm1_abs_im_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       nm1_valid_q <= 1'b0;
     end else begin
       nm1_valid_q <= av2_valid_q;
@@ -279,8 +285,8 @@ module nbf_flow_estimator
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       nm2_valid_q <= 1'b0;
     end else begin
       nm2_valid_q <= nm1_valid_q;
@@ -336,8 +342,8 @@ module nbf_flow_estimator
     side_d.log_r0 = log_r0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       nm3_valid_q <= 1'b0;
     end else begin
       nm3_valid_q <= nm2_valid_q;
@@ -368,7 +374,7 @@ module nbf_flow_estimator
 
   nbf_flow_cordic u_cordic (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .valid_i(nm3_valid_q && !side_q[0].zero),
       .x_i    (nm3_x_q),
       .y_i    (nm3_y_q),
@@ -385,7 +391,7 @@ module nbf_flow_estimator
       .WIDTH(FlowCordicW)
   ) u_log_r1 (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .value_i(cordic_x),
       .log_o  (log_x)
   );
@@ -428,8 +434,8 @@ module nbf_flow_estimator
   logic      [FlowDepthW-1:0] out_depth_q[OutStages];
   logic      [FlowEstLat-1:0] valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[FlowEstLat-2:0], sum_valid_i};
@@ -456,8 +462,8 @@ module nbf_flow_estimator
   // its own sums
   logic line_sat_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_sat_q <= 1'b0;
     end else if (start_i) begin
       line_sat_q <= 1'b0;
@@ -493,7 +499,7 @@ module nbf_flow_estimator
       .DEPTH(EolQueue)
   ) u_eol_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (eol_i),
       .data_i (eol_push),
       .pop_i  (eol_pop),
@@ -503,8 +509,8 @@ module nbf_flow_estimator
       .count_o(eol_queue_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_delay_q <= '0;
       eol_delay_q <= '0;
       eol_info_q <= '0;
@@ -527,8 +533,8 @@ module nbf_flow_estimator
   logic [FlowDepthW-1:0] next_depth_q[NBEAM];
   logic [FlowDepthW-1:0] expected_depth;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int b = 0; b < NBEAM; b++) begin
         next_depth_q[b] <= '0;
       end

@@ -13,10 +13,7 @@ module nbf_flow_framer
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    // Lint counts disable iff in the assertion macros as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Input stream, tuser bit 0 marks the end-of-line beat
     input  logic                  s_axis_tvalid_i,
@@ -48,6 +45,15 @@ module nbf_flow_framer
     output logic                       eol_o,
     output flow_eol_t                  eol_info_o
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -204,7 +210,7 @@ module nbf_flow_framer
   logic       [   FlowDataW-1:0] data_masked;
 
   // Input FIFO, ready follows the unit's reset so it is low while in reset
-  assign s_axis_tready_o = rst_ni & ~in_full;
+  assign s_axis_tready_o = rst_n & ~in_full;
   assign in_push = s_axis_tvalid_i & s_axis_tready_o;
 
   nbf_fifo #(
@@ -212,7 +218,7 @@ module nbf_flow_framer
       .DEPTH(FlowInFifoDepth)
   ) u_in_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (in_push),
       .data_i ({s_axis_tuser_i[FlowTuserEol], s_axis_tdata_i}),
       .pop_i  (in_pop),
@@ -377,8 +383,8 @@ module nbf_flow_framer
   assign idle_d = !running_d && owed_d == '0 && fifo_count_i == '0 && !push_i &&
                   age_d == AgeW'(FlowIdleDelay);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mode_q <= ModeDiscard;
       popped_q <= 1'b0;
       aligned_q <= 1'b0;
@@ -408,8 +414,8 @@ module nbf_flow_framer
   end
 
   // Beat counts of the line in progress, cleared at every end of line
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beats_q <= '0;
       sub_q <= '0;
       groups_q <= '0;
@@ -433,8 +439,8 @@ module nbf_flow_framer
   end
 
   // Line descriptor and window of the line in progress
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_q   <= '0;
       win_lo_q <= '0;
       win_hi_q <= '0;
@@ -493,8 +499,8 @@ module nbf_flow_framer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       data_owe_q <= '0;
       eol_owe_q  <= '0;
       cover_q    <= '0;
@@ -529,8 +535,8 @@ module nbf_flow_framer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_q <= 1'b0;
       proc_q <= '0;
       limit_q <= '0;
@@ -630,7 +636,7 @@ module nbf_flow_framer
       .DIVISOR_W (FlowPosW)
   ) u_remainder (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .start_i    (rem_start),
       .dividend_i (rem_dividend),
       .divisor_i  (rem_divisor),
@@ -640,8 +646,8 @@ module nbf_flow_framer
       .remainder_o(rem_remainder)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pos_q <= '0;
       member_q <= '0;
       packet_q <= '0;
@@ -663,8 +669,8 @@ module nbf_flow_framer
   end
 
   // Outputs to the mixer and the register file
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_o <= 1'b0;
       data_valid_o <= 1'b0;
       data_o <= '0;

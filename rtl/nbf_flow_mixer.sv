@@ -11,10 +11,7 @@ module nbf_flow_mixer
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    // Lint counts disable iff in the assertion macros as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // From the framer
     input logic                       start_i,
@@ -35,6 +32,15 @@ module nbf_flow_mixer
     output logic                   eol_o,
     output flow_eol_t              eol_info_o
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -77,8 +83,8 @@ module nbf_flow_mixer
   assign beams_log2 = start_i ? line_i.cfg.beams_log2 : line_q.cfg.beams_log2;
   assign first_beat = data_valid_i && (start_i || first_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_q      <= '0;
       line_open_q <= 1'b0;
       first_q     <= 1'b0;
@@ -104,8 +110,8 @@ module nbf_flow_mixer
   logic [FlowSinIdxW-1:0] index_q;
   logic                   after_beat_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       phase_q      <= '0;
       index_q      <= '0;
       after_beat_q <= 1'b0;
@@ -159,8 +165,8 @@ module nbf_flow_mixer
   logic [2:0] slot_q;
   logic       sample_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_q         <= '0;
       sample_valid_q <= 1'b0;
     end else begin
@@ -228,8 +234,8 @@ module nbf_flow_mixer
   logic      [FlowMixLat-1:0] eol_pipe_q;
   flow_eol_t                  eol_info_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       start_pipe_q <= '0;
       eol_pipe_q   <= '0;
       eol_info_q   <= '0;

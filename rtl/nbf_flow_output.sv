@@ -11,10 +11,7 @@ module nbf_flow_output
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    // Lint counts disable iff in the assertion macros as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // I/Q branch from the decimator, only the role and beam count are used
     input logic                            dec_start_i,
@@ -54,6 +51,15 @@ module nbf_flow_output
     output logic         line_done_o,
     output flow_status_t line_status_o
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -115,8 +121,8 @@ module nbf_flow_output
   assign iq_line_now  = dec_start_i ? dec_line_i.role == RoleIq : iq_line_q;
   assign iq_beams_now = dec_start_i ? dec_line_i.cfg.beams_log2 : iq_beams_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       iq_line_q  <= 1'b0;
       iq_beams_q <= '0;
     end else if (dec_start_i) begin
@@ -140,8 +146,8 @@ module nbf_flow_output
   assign delay_push = iq_line_now && (dec_sample_valid_i || dec_eol_i);
 
   // Valid bits run through the delay, payloads wait in a queue beside it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       delay_q <= '0;
     end else begin
       delay_q <= {delay_q[FlowIqDelay-2:0], delay_push};
@@ -155,7 +161,7 @@ module nbf_flow_output
       .DEPTH(QueueDepth)
   ) u_delay_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (delay_push),
       .data_i (delay_in),
       .pop_i  (delay_out),
@@ -213,8 +219,8 @@ module nbf_flow_output
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       second_q <= 1'b0;
       second_data_q <= '0;
       push_q <= 1'b0;
@@ -245,7 +251,7 @@ module nbf_flow_output
       .DEPTH(FlowOutFifoDepth)
   ) u_out_fifo (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (push_q),
       .data_i (beat_q),
       .pop_i  (fifo_pop),
@@ -260,7 +266,7 @@ module nbf_flow_output
   // Valid is gated with the reset flop of the unit, so that it falls on the clock
   // edge of the reset through a timed path rather than through the clear pins of
   // the FIFO counters, while the receiving block keeps running
-  assign m_axis_tvalid_o = rst_ni && !fifo_empty;
+  assign m_axis_tvalid_o = rst_n && !fifo_empty;
   assign m_axis_tdata_o = fifo_head.data;
   assign m_axis_tuser_o = m_axis_tvalid_o ? FlowTuserW'({fifo_head.kind, fifo_head.eol}) : '0;
   assign m_axis_tlast_o = m_axis_tvalid_o && fifo_head.eol;

@@ -10,10 +10,7 @@ module nbf_flow_regs
     parameter int unsigned NBEAM = 4
 ) (
     input logic clk_i,
-    // Lint counts disable iff in the assertion macros as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // APB4
     input  logic                    psel_i,
@@ -50,6 +47,15 @@ module nbf_flow_regs
     input logic         line_done_i,
     input flow_status_t line_status_i
 );
+
+  // Reset, retimed at the entry of the unit
+  logic rst_n;
+
+  nbf_rst_retime u_rst_retime (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   `include "nbf_assert.svh"
 
@@ -292,7 +298,7 @@ module nbf_flow_regs
 
   // Ready follows the reset itself, so an access held across the release
   // completes in the first cycle out of reset
-  assign ready        = rst_ni;
+  assign ready        = rst_n;
 
   assign access       = psel_i && penable_i && ready;
   assign write_access = access && pwrite_i;
@@ -460,8 +466,8 @@ module nbf_flow_regs
   assign commit_reject = commit_request && !legal_q;
   assign apply = apply_i && pending_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       enable_q        <= FlowCtrlReset[FlowCtrlEnable];
       check_numbers_q <= FlowCtrlReset[FlowCtrlCheckNumbers];
       pending_q       <= 1'b0;
@@ -487,8 +493,8 @@ module nbf_flow_regs
   // Shadow settings
   assign wall_coef_written = strobed(wall_coef_word(shadow_q.wall_coef), pwdata_i, pstrb_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       shadow_q <= ShadowReset;
     end else if (write_hit) begin
       unique case (sel_q)
@@ -542,8 +548,8 @@ module nbf_flow_regs
   end
 
   // FIR bank
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       coef_shadow_q <= '0;
     end else if (write_hit && sel_q == SelCoef) begin
       coef_shadow_q[coef_index_q] <=
@@ -552,8 +558,8 @@ module nbf_flow_regs
   end
 
   // Committed set
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frame_q <= effective(ShadowReset);
       coef_q  <= '0;
     end else if (apply) begin
@@ -565,8 +571,8 @@ module nbf_flow_regs
   // Framer state
   // STATUS and CURRENT read the state a cycle after the framer shows it, the
   // same delay its events take through the counters.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= StateReset;
     end else begin
       state_q <= state_i;
@@ -576,8 +582,8 @@ module nbf_flow_regs
   // Output lines
   // The end-of-line beat is registered at its handshake and acted on in the
   // next cycle, which keeps the stream handshake off the counter paths.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       line_done_q  <= 1'b0;
       line_q       <= '0;
       last_valid_q <= 1'b0;
@@ -619,8 +625,8 @@ module nbf_flow_regs
     assign cnt_step_max[i] = cnt_inc[i] && !cnt_clear && count_q == CntMax - 1'b1;
     assign cnt_value[i]    = count_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         count_q <= '0;
       end else if (cnt_clear) begin
         count_q <= CntW'(cnt_inc[i]);
@@ -642,8 +648,8 @@ module nbf_flow_regs
   assign log_lose = damaged && !log_clear && log_count_kept == LogFull;
   assign log_write_ptr = log_clear ? '0 : log_tail_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       log_head_q     <= '0;
       log_tail_q     <= '0;
       log_count_q    <= '0;
@@ -713,8 +719,8 @@ module nbf_flow_regs
       32'(irq_enable_q), pwdata_i, pstrb_i
   )) : irq_enable_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
@@ -728,7 +734,7 @@ module nbf_flow_regs
   // Outputs
   // Gated with the reset flop like pready_o, so that it falls on the clock edge
   // of the reset through a timed path rather than through the clear pin of irq_q
-  assign irq_o            = irq_q && rst_ni;
+  assign irq_o            = irq_q && rst_n;
   assign frame_o          = frame_q;
   assign coef_o           = coef_q;
   assign enable_o         = enable_q;
@@ -736,9 +742,6 @@ module nbf_flow_regs
   assign commit_pending_o = pending_q;
 
   // Assertions
-  // The sampled-value functions flop rst_ni through the disable clause, which
-  // lint reports as a mixed sync and async use.
-  /* verilator lint_off SYNCASYNCNET */
   if (!(NBEAM inside {1, 2, 4})) begin : g_bad_nbeam
     $fatal(1, "nbf_flow_regs: NBEAM must be 1, 2 or 4");
   end
@@ -805,6 +808,5 @@ module nbf_flow_regs
   `NBF_ASSERT_KNOWN(SlaveErrorKnown, pslverr_o)
   `NBF_ASSERT_KNOWN(InputsKnown, {apply_i, events_i, line_done_i})
   `NBF_ASSERT_KNOWN(SettingsKnown, {enable_q, check_numbers_q, pending_q})
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

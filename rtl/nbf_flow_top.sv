@@ -43,15 +43,8 @@ module nbf_flow_top
 
   `include "nbf_assert.svh"
 
-  // Resets
+  // Reset
   logic                                             rst_n;
-  logic                                             rst_regs_n;
-  logic                                             rst_framer_n;
-  logic                                             rst_mixer_n;
-  logic                                             rst_decimator_n;
-  logic                                             rst_corr_n;
-  logic                                             rst_estimator_n;
-  logic                                             rst_output_n;
 
   // Register file
   flow_frame_t                                      reg_frame;
@@ -120,53 +113,11 @@ module nbf_flow_top
       .rst_no(rst_n)
   );
 
-  nbf_rst_retime u_rst_regs (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_regs_n)
-  );
-
-  nbf_rst_retime u_rst_framer (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_framer_n)
-  );
-
-  nbf_rst_retime u_rst_mixer (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_mixer_n)
-  );
-
-  nbf_rst_retime u_rst_decimator (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_decimator_n)
-  );
-
-  nbf_rst_retime u_rst_corr (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_corr_n)
-  );
-
-  nbf_rst_retime u_rst_estimator (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_estimator_n)
-  );
-
-  nbf_rst_retime u_rst_output (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .rst_no(rst_output_n)
-  );
-
   nbf_flow_regs #(
       .NBEAM(NBEAM)
   ) u_regs (
       .clk_i           (clk_i),
-      .rst_ni          (rst_regs_n),
+      .rst_ni          (rst_n),
       .psel_i          (psel_i),
       .penable_i       (penable_i),
       .pwrite_i        (pwrite_i),
@@ -194,7 +145,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_framer (
       .clk_i           (clk_i),
-      .rst_ni          (rst_framer_n),
+      .rst_ni          (rst_n),
       .s_axis_tvalid_i (s_axis_tvalid_i),
       .s_axis_tready_o (s_axis_tready_o),
       .s_axis_tdata_i  (s_axis_tdata_i),
@@ -221,7 +172,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_mixer (
       .clk_i         (clk_i),
-      .rst_ni        (rst_mixer_n),
+      .rst_ni        (rst_n),
       .start_i       (frm_start),
       .line_i        (frm_line),
       .data_valid_i  (frm_data_valid),
@@ -240,7 +191,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_decimator (
       .clk_i         (clk_i),
-      .rst_ni        (rst_decimator_n),
+      .rst_ni        (rst_n),
       .coef_i        (reg_coef),
       .start_i       (mix_start),
       .line_i        (mix_line),
@@ -261,7 +212,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_corr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_corr_n),
+      .rst_ni        (rst_n),
       .start_i       (dec_start),
       .line_i        (dec_line),
       .sample_valid_i(dec_sample_valid),
@@ -283,7 +234,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_estimator (
       .clk_i      (clk_i),
-      .rst_ni     (rst_estimator_n),
+      .rst_ni     (rst_n),
       .start_i    (corr_start),
       .line_i     (corr_line),
       .sum_valid_i(corr_sum_valid),
@@ -306,7 +257,7 @@ module nbf_flow_top
       .NBEAM(NBEAM)
   ) u_output (
       .clk_i             (clk_i),
-      .rst_ni            (rst_output_n),
+      .rst_ni            (rst_n),
       .dec_start_i       (dec_start),
       .dec_line_i        (dec_line),
       .dec_sample_valid_i(dec_sample_valid),
@@ -340,15 +291,15 @@ module nbf_flow_top
   /* verilator lint_off SYNCASYNCNET */
   `NBF_ASSERT(
       ResetsAligned,
-      {rst_framer_n, rst_mixer_n, rst_decimator_n, rst_corr_n, rst_estimator_n, rst_output_n} == {6{rst_regs_n}},
+      {u_framer.rst_n, u_mixer.rst_n, u_decimator.rst_n, u_corr.rst_n, u_estimator.rst_n, u_output.rst_n} == {6{u_regs.rst_n}},
       clk_i, 1'b1)
-  `NBF_ASSERT(MixerLatency, frm_start |-> ##FlowMixLat mix_start, clk_i, rst_regs_n)
-  `NBF_ASSERT(DecimatorLatency, mix_start |-> ##FlowDecLat dec_start, clk_i, rst_regs_n)
+  `NBF_ASSERT(MixerLatency, frm_start |-> ##FlowMixLat mix_start, clk_i, rst_n)
+  `NBF_ASSERT(DecimatorLatency, mix_start |-> ##FlowDecLat dec_start, clk_i, rst_n)
   `NBF_ASSERT(CorrLatency,
               dec_start && dec_line.role == RoleFlow && dec_line.last |-> ##FlowCorrLat corr_start,
-              clk_i, rst_regs_n)
-  `NBF_ASSERT(EstimatorLatency, corr_start |-> ##FlowEstLat est_start, clk_i, rst_regs_n)
-  `NBF_ASSERT(ApplyOnlyPending, apply |-> reg_commit_pending, clk_i, rst_regs_n)
+              clk_i, rst_n)
+  `NBF_ASSERT(EstimatorLatency, corr_start |-> ##FlowEstLat est_start, clk_i, rst_n)
+  `NBF_ASSERT(ApplyOnlyPending, apply |-> reg_commit_pending, clk_i, rst_n)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifndef SYNTHESIS
@@ -369,8 +320,8 @@ module nbf_flow_top
   assign owes_line  = frm_eol && frm_owes;
   assign line_taken = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o[FlowTuserEol];
 
-  always_ff @(posedge clk_i or negedge rst_regs_n) begin
-    if (!rst_regs_n) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       frm_owes_q   <= 1'b0;
       lines_owed_q <= '0;
     end else begin
@@ -380,11 +331,11 @@ module nbf_flow_top
   end
 
   /* verilator lint_off SYNCASYNCNET */
-  `NBF_ASSERT(NoLineWithoutInput, line_taken |-> lines_owed_q != '0 || owes_line, clk_i, rst_regs_n)
-  `NBF_ASSERT(LinesInFlightBounded, lines_owed_q <= LinesInFlightMax, clk_i, rst_regs_n)
+  `NBF_ASSERT(NoLineWithoutInput, line_taken |-> lines_owed_q != '0 || owes_line, clk_i, rst_n)
+  `NBF_ASSERT(LinesInFlightBounded, lines_owed_q <= LinesInFlightMax, clk_i, rst_n)
   `NBF_ASSERT(NoLineLostAtIdle,
               state.idle |-> lines_owed_q == '0 || (lines_owed_q == 1 && line_taken), clk_i,
-              rst_regs_n)
+              rst_n)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

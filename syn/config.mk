@@ -21,6 +21,14 @@ nbf_unit_table_fetch := nbf_table_fetch NCH=16 NBEAM=2
 nbf_unit_sample_mem  := nbf_sample_mem NCH=2 NBEAM=2
 # The transmit beamformer is laid out whole at 16 elements
 nbf_unit_tx          := nbf_tx_top NCH=16
+# The I/Q and color-flow processor, unit by unit at one beam
+nbf_unit_flow_regs      := nbf_flow_regs NBEAM=1
+nbf_unit_flow_framer    := nbf_flow_framer NBEAM=1
+nbf_unit_flow_mixer     := nbf_flow_mixer NBEAM=1
+nbf_unit_flow_decimator := nbf_flow_decimator NBEAM=1
+nbf_unit_flow_corr      := nbf_flow_corr NBEAM=1
+nbf_unit_flow_estimator := nbf_flow_estimator NBEAM=1
+nbf_unit_flow_output    := nbf_flow_output NBEAM=1
 
 nbf_file_list := rtl/nbf.f
 
@@ -51,6 +59,12 @@ endif
 export DESIGN_NAME      = $(firstword $(nbf_unit))
 ifeq ($(NBF_UNIT),tx)
 nbf_file_list := rtl/nbf_tx.f
+else ifneq ($(filter flow_%,$(NBF_UNIT)),)
+nbf_file_list := rtl/nbf_flow.f
+endif
+# The sine table and the output FIFO, as in the whole processor
+ifneq ($(filter flow_mixer flow_output,$(NBF_UNIT)),)
+export SYNTH_MEMORY_MAX_BITS = 32768
 endif
 export DESIGN_NICKNAME  = $(NBF_UNIT)
 export SYNTH_SLANG_ARGS = $(addprefix -G ,$(wordlist 2,3,$(nbf_unit)))

@@ -48,7 +48,8 @@ if {$scope eq "block"} {
   # (nbf_rst_retime), which sits at the entry of the unit, and no other
   # cell of the unit sees it. The inside of the unit is one wire into one flop,
   # so the outside gets two thirds of the period instead of one third: the wire
-  # from the synchronizer of the top to the nine retiming flops across the die.
+  # from the synchronizer of the top to the retiming flops of every unit across
+  # the die.
   # The setup check of that flop stays timed, and the minimum delay stays.
   set_input_delay  -max 7.0 -clock core_clock -reference_pin $reference [get_ports rst_ni]
 } else {

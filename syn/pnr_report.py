@@ -85,18 +85,18 @@ def main():
     base = Path(sys.argv[1])
     header = ("unit", "cells", "macros", "area um2", "setup slow", "setup fast",
               "hold slow", "hold fast", "DRC", "unrouted", "result", "commit")
-    print("{:<12} {:>7} {:>6} {:>10} {:>10} {:>10} {:>9} {:>9} {:>5} {:>8}  {:<6} {}".format(*header))
+    print("{:<14} {:>7} {:>6} {:>10} {:>10} {:>10} {:>9} {:>9} {:>5} {:>8}  {:<6} {}".format(*header))
     failed = False
     for unit in sys.argv[2:]:
         try:
             r = unit_row(base, unit)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            print(f"{unit:<12} FAIL: {error}")
+            print(f"{unit:<14} FAIL: {error}")
             failed = True
             continue
         verdict = "met" if r["met"] else "FAIL"
         failed |= not r["met"]
-        print(f"{unit:<12} {r['cells']:>7} {r['macros']:>6} {r['area']:>10.0f} "
+        print(f"{unit:<14} {r['cells']:>7} {r['macros']:>6} {r['area']:>10.0f} "
               f"{r['setup_slow']:>10.3f} {r['setup_fast']:>10.3f} {r['hold_slow']:>9.3f} "
               f"{r['hold_fast']:>9.3f} {r['drc']:>5} {r['unrouted']:>8}  {verdict:<6} {r['commit']}")
     sys.exit(1 if failed else 0)
