@@ -135,6 +135,18 @@ export CORE_AREA = 25 25 2225 925
 export MACRO_PLACEMENT_TCL = $(NBF_ROOT)/syn/tf_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude left:0-170 -exclude left:780-950 -exclude right:0-170 -exclude right:780-950
+else ifeq ($(NBF_UNIT),flow_corr)
+# The four macros of one beam (512 x 64, 784 x 191 um, every signal pin on the
+# lower edge) go in a row of two along the top edge and one along the bottom
+# edge with their pins facing the logic between the rows, as in the table
+# fetch (syn/corr_macros.tcl). The 446,000 um2 of cells after synthesis fill
+# the 700 um band between the rows to about 40 %. The I/O pins go on the left
+# and right edges beside the band.
+export DIE_AREA  = 0 0 1750 1150
+export CORE_AREA = 25 25 1725 1125
+export MACRO_PLACEMENT_TCL = $(NBF_ROOT)/syn/corr_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
+  -exclude left:0-230 -exclude left:920-1150 -exclude right:0-230 -exclude right:920-1150
 else
 export CORE_UTILIZATION = 40
 endif
