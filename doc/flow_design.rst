@@ -50,8 +50,7 @@ specification, and this page fixes only what passes between the units.
      - I/Q branch delay, beat formatting, end-of-line beats, output FIFO,
        AXI4-Stream master
    * - ``nbf_flow_top``
-     - reset synchronizer (``nbf_rst_sync``), one ``nbf_rst_retime`` per unit,
-       connections
+     - reset synchronizer (``nbf_rst_sync``), connections
 
 Conventions
 -----------
@@ -538,5 +537,28 @@ Top
 
 ``nbf_flow_top`` has the ports of the interface specification and the
 parameter ``NBEAM`` (1, 2 or 4). It instantiates ``nbf_rst_sync`` once and
-``nbf_rst_retime`` once per unit, and connects the units by name. The
-decimator's events go both to corr and to the output.
+connects the units by name. The decimator's events go both to corr and to the
+output.
+
+Reset
+-----
+
+``nbf_rst_sync`` samples ``rst_ni`` with two flops in the top. Every unit
+takes that reset through its own ``nbf_rst_retime`` flop at its entry, which
+follows it one edge later, and the FIFOs, filter lanes, divider, CORDIC and
+log2 units inside a unit run on the retimed reset of their unit. Every flop
+of the block therefore enters reset on the third edge after ``rst_ni`` falls
+and leaves it on the third edge after ``rst_ni`` rises, and the reset tree of
+each unit starts at a flop beside it instead of at the synchronizer. A
+neighbour or an APB master that keeps running sees the outputs it samples
+fall on that edge through a timed path, because ``pready_o``, ``irq_o``,
+``s_axis_tready_o`` and ``m_axis_tvalid_o`` are gated by the retiming flop of
+their unit.
+
+In a unit laid out alone, ``rst_ni`` reaches nothing but the data pin of its
+retiming flop, which the reset budget of the unit constraints relies on. As
+in the receive and transmit beamformers, the assertions of the seven unit
+modules are gated by the synchronized reset, one cycle before the unit leaves
+reset, and so are the checks of the top (unit latencies, output lines owed).
+``ResetsAligned`` checks that the seven retimed resets are equal in every
+cycle.

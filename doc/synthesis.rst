@@ -355,10 +355,38 @@ again from the flow's reports, and a unit without reports shows as failed.
    * - ``table_fetch``
      - ``nbf_table_fetch``
      - NCH = 16, NBEAM = 2, eight 1P macros
+   * - ``flow_regs``
+     - ``nbf_flow_regs``
+     - NBEAM = 1
+   * - ``flow_framer``
+     - ``nbf_flow_framer``
+     - NBEAM = 1
+   * - ``flow_mixer``
+     - ``nbf_flow_mixer``
+     - NBEAM = 1
+   * - ``flow_decimator``
+     - ``nbf_flow_decimator``
+     - NBEAM = 1
+   * - ``flow_corr``
+     - ``nbf_flow_corr``
+     - NBEAM = 1, four 1P macros
+   * - ``flow_estimator``
+     - ``nbf_flow_estimator``
+     - NBEAM = 1
+   * - ``flow_output``
+     - ``nbf_flow_output``
+     - NBEAM = 1
 
 NCH = 2 is the smallest size at which every unit elaborates (the summation
 tree needs two inputs). The table fetch stays at NCH = 16 because its code
 rows are NCH bits wide and the smallest 1,024-word macro is 16 bits wide.
+
+The I/Q and color-flow processor is 209,653 cells at four beams
+(``make synth-flow``), so it is laid out unit by unit too, from the children
+of ``nbf_flow_top`` at one beam, the smallest count the register file
+accepts. These units take the processor's file list, and the mixer and the
+output take its memory limit for the sine table and the output FIFO. The
+transmit beamformer is laid out whole at 16 elements (unit ``tx``).
 
 A unit passes when every net is routed, the detailed router reports no DRC
 violation, and setup and hold slack are zero or more at both the slow
@@ -389,10 +417,11 @@ which asserts and releases every unit on the third edge after the top's
 ``rst_ni`` changes and drives the unit's own flops from beside them. The
 inside of the unit is therefore one wire into one flop, and the outside gets
 7.0 ns of the period instead of 3.5 ns for the wire from the synchronizer of
-the top to the nine retiming flops. This is the only port budget that differs
-from the others, and the SDC gives the reason beside it. Before the retiming
-flop, the register file's reset input reached about 3,000 flops through a
-chain of 16 buffers inside the 3.5 ns budget and missed recovery by 0.020 ns.
+the top to the retiming flops of its units. This is the only port budget that
+differs from the others, and the SDC gives the reason beside it. Every unit in
+the table has such a flop. Before the retiming flop, the register file's reset
+input reached about 3,000 flops through a chain of 16 buffers inside the
+3.5 ns budget and missed recovery by 0.020 ns.
 The false path from ``rst_ni`` and the budgets from the ideal clock apply to
 the block tops only.
 
@@ -984,6 +1013,72 @@ of the test suite.
        the second. Registering the result at the entry of line control would
        take the input off the path
      - stopped after 1 h 10 min
+
+Processor units at floorplan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seven processor units have so far been run to the end of floorplan only,
+with ``NBF_PNR_CORES=2 syn/pnr.sh <unit> floorplan``, two at a time on the
+shared machine. The autocorrelator ran on ``09430fc`` and the other units on
+``3b5c27d``, whose RTL and settings for them are the same. The cells are
+those of the synthesis report. The setup slack is the worst at the slow
+corner on the floorplan database, first as the flow leaves it (its metric
+``floorplan__timing__setup__ws``) and then after ``remove_buffers`` and
+``repair_design -pre_placement``, which build the fanout trees as
+``syn/sta.tcl`` does. At this stage the clock is ideal and there are no wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Setup slack at floorplan (ns)
+     - After fanout repair (ns)
+   * - ``flow_regs``
+     - 11,772
+     - -26.725
+     - +2.165
+   * - ``flow_framer``
+     - 5,835
+     - +1.013
+     - +2.229
+   * - ``flow_mixer``
+     - 7,375
+     - +1.358
+     - +1.523
+   * - ``flow_decimator``
+     - 35,336
+     - +2.870
+     - +2.967
+   * - ``flow_corr``
+     - 35,075 and four macros
+     - +1.481
+     - +1.862
+   * - ``flow_estimator``
+     - 33,634
+     - -0.178
+     - +0.059
+   * - ``flow_output``
+     - 16,124
+     - +2.052
+     - +2.792
+
+The register file's figure at floorplan is fanout. Its retiming flop drives
+the reset pins and the ready term of the APB access decode (``pready_o``),
+with no buffer tree before placement. With the trees built, its worst path
+runs from ``penable_i`` to ``prdata_o``. The estimator's worst path runs from
+``sum_beam_i``, after the 3.5 ns input budget, through the beam select of the
+sum history and the first pair sum of the range average into ``av1_r0_q``
+(27 cell levels). It has no margin left for placement and wires, so it is the
+first path to watch when the unit is laid out. At the block top the input
+comes straight from a register of the autocorrelator.
+
+The decimator, the autocorrelator and the estimator are close to 40,000 cells,
+and one beam is their smallest size. The seven units add up to 145,151 cells,
+so the whole processor at one beam is far past that size (it has not been
+synthesized whole at one beam). The autocorrelator's floorplan placed its four
+macros in the two rows of ``syn/corr_macros.tcl``, and its cells fill about
+37 % of the core beside the macros.
 
 
 Gate-level check

@@ -140,7 +140,7 @@ else ifeq ($(NBF_UNIT),flow_corr)
 # lower edge) go in a row of two along the top edge and one along the bottom
 # edge with their pins facing the logic between the rows, as in the table
 # fetch (syn/corr_macros.tcl). The 446,000 um2 of cells after synthesis fill
-# the 700 um band between the rows to about 40 %. The I/O pins go on the left
+# the 700 um band between the rows to about 38 %. The I/O pins go on the left
 # and right edges beside the band.
 export DIE_AREA  = 0 0 1750 1150
 export CORE_AREA = 25 25 1725 1125
