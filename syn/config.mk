@@ -21,6 +21,14 @@ nbf_unit_table_fetch := nbf_table_fetch NCH=16 NBEAM=2
 nbf_unit_sample_mem  := nbf_sample_mem NCH=2 NBEAM=2
 # The transmit beamformer is laid out whole at 16 elements
 nbf_unit_tx          := nbf_tx_top NCH=16
+# The I/Q and color-flow processor, unit by unit at one beam
+nbf_unit_flow_regs      := nbf_flow_regs NBEAM=1
+nbf_unit_flow_framer    := nbf_flow_framer NBEAM=1
+nbf_unit_flow_mixer     := nbf_flow_mixer NBEAM=1
+nbf_unit_flow_decimator := nbf_flow_decimator NBEAM=1
+nbf_unit_flow_corr      := nbf_flow_corr NBEAM=1
+nbf_unit_flow_estimator := nbf_flow_estimator NBEAM=1
+nbf_unit_flow_output    := nbf_flow_output NBEAM=1
 
 nbf_file_list := rtl/nbf.f
 
@@ -51,6 +59,12 @@ endif
 export DESIGN_NAME      = $(firstword $(nbf_unit))
 ifeq ($(NBF_UNIT),tx)
 nbf_file_list := rtl/nbf_tx.f
+else ifneq ($(filter flow_%,$(NBF_UNIT)),)
+nbf_file_list := rtl/nbf_flow.f
+endif
+# The sine table and the output FIFO, as in the whole processor
+ifneq ($(filter flow_mixer flow_output,$(NBF_UNIT)),)
+export SYNTH_MEMORY_MAX_BITS = 32768
 endif
 export DESIGN_NICKNAME  = $(NBF_UNIT)
 export SYNTH_SLANG_ARGS = $(addprefix -G ,$(wordlist 2,3,$(nbf_unit)))
@@ -121,6 +135,18 @@ export CORE_AREA = 25 25 2225 925
 export MACRO_PLACEMENT_TCL = $(NBF_ROOT)/syn/tf_macros.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude left:0-170 -exclude left:780-950 -exclude right:0-170 -exclude right:780-950
+else ifeq ($(NBF_UNIT),flow_corr)
+# The four macros of one beam (512 x 64, 784 x 191 um, every signal pin on the
+# lower edge) go in a row of two along the top edge and one along the bottom
+# edge with their pins facing the logic between the rows, as in the table
+# fetch (syn/corr_macros.tcl). The 446,000 um2 of cells after synthesis fill
+# the 700 um band between the rows to about 38 %. The I/O pins go on the left
+# and right edges beside the band.
+export DIE_AREA  = 0 0 1750 1150
+export CORE_AREA = 25 25 1725 1125
+export MACRO_PLACEMENT_TCL = $(NBF_ROOT)/syn/corr_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
+  -exclude left:0-230 -exclude left:920-1150 -exclude right:0-230 -exclude right:920-1150
 else
 export CORE_UTILIZATION = 40
 endif
