@@ -137,7 +137,7 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
   -exclude left:0-170 -exclude left:780-950 -exclude right:0-170 -exclude right:780-950
 else ifeq ($(NBF_UNIT),flow_corr)
 # The four macros of one beam (512 x 64, 784 x 191 um, every signal pin on the
-# lower edge) go in a row of two along the top edge and one along the bottom
+# lower edge) go in a row of two along the top edge and two along the bottom
 # edge with their pins facing the logic between the rows, as in the table
 # fetch (syn/corr_macros.tcl). The 446,000 um2 of cells after synthesis fill
 # the 700 um band between the rows to about 38 %. The I/O pins go on the left
