@@ -252,6 +252,19 @@ show on the pins.
 Register file
 -------------
 
+We decode the APB address in every cycle and register the result, so the
+access phase works from flops. These registers hold the read data, the two
+flags behind ``pslverr_o``, one write select per writable register and the
+select of ``ERRLOG_POP``. APB holds the address from the setup phase into the
+access phase, so the registered decode always belongs to the access, and every
+access still completes without wait states. This keeps ``paddr_i``, which
+arrives late under its input budget, off the write enables of the settings,
+the counters, the error log and the interrupts. Each counter has its own
+address compare, and the read mux takes the counters as an AND-OR of these
+selects, which is shallower than an index computed from the address behind a
+range check. The decode registers have no reset, so an access held across the
+release of reset still sees the decode of its own address.
+
 The eleven event counters are 32 bits wide and saturate. A counter steps with
 its event only while it is below 0xFFFFFFFF, and the step onto 0xFFFFFFFF
 raises ``COUNTER_SAT``. A counter clear loads the count of its own cycle, so a

@@ -51,12 +51,10 @@ module nbf_tx_regs
   `include "nbf_assert.svh"
 
   localparam int unsigned CntW = 32;
-  localparam int unsigned CntIdxW = $clog2(TxNumCounters);
   localparam int unsigned LogPtrW = $clog2(TxLogDepth);
   localparam int unsigned LogCountW = $clog2(TxLogDepth + 1);
   localparam int unsigned LostW = 16;
   localparam int unsigned AddrHighW = TxAxiAddrW - 8;
-  localparam logic [11:0] RegCntLast = TxRegCntBase + 12'(4 * (TxNumCounters - 1));
   localparam logic [CntW-1:0] CntMax = '1;
   localparam logic [LostW-1:0] LostMax = '1;
   localparam logic [LogCountW-1:0] LogFull = LogCountW'(TxLogDepth);
@@ -90,6 +88,25 @@ module nbf_tx_regs
     logic                fired;
     tx_flags_t           flags;
   } log_entry_t;
+
+  // Write targets of the decoded address, at most one set
+  typedef struct packed {
+    logic ctrl;
+    logic frame_base;
+    logic frame_stride;
+    logic frame_events;
+    logic frame_repeat;
+    logic t0_offset;
+    logic dead_time;
+    logic max_on;
+    logic abort_clamp;
+    logic fallback;
+    logic sync_timeout;
+    logic rx_trig_default;
+    logic irq_status;
+    logic irq_enable;
+    logic counter_clear;
+  } target_t;
 
   // Effective values of a set of settings
   function automatic tx_frame_t effective(input tx_frame_t raw);
@@ -129,12 +146,17 @@ module nbf_tx_regs
   logic       [             11:0]           reg_addr;
   logic                                     mapped;
   logic                                     writable;
+  target_t                                  write_target;
+  logic                                     pop_select;
+  logic       [TxNumCounters-1:0]           cnt_select;
+  logic       [         CntW-1:0]           cnt_data;
+  logic       [   TxApbDataW-1:0]           reg_data;
   logic       [   TxApbDataW-1:0]           read_data;
   logic                                     mapped_q;
   logic                                     writable_q;
+  target_t                                  write_target_q;
+  logic                                     pop_select_q;
   logic       [   TxApbDataW-1:0]           read_data_q;
-  logic                                     write_hit;
-  logic       [      CntIdxW-1:0]           cnt_index;
 
   // Control
   logic                                     ctrl_write;
@@ -170,6 +192,7 @@ module nbf_tx_regs
   logic                                     log_overflow_q;
   logic       [        LostW-1:0]           log_lost_q;
   logic                                     log_held;
+  logic                                     log_full;
   logic                                     log_clear;
   logic                                     log_push;
   logic                                     log_pop;
@@ -195,116 +218,136 @@ module nbf_tx_regs
   assign write_access = access && pwrite_i;
   assign read_access  = access && !pwrite_i;
   assign reg_addr     = {paddr_i[TxApbAddrW-1:2], 2'b00};
-  assign cnt_index    = CntIdxW'((reg_addr - TxRegCntBase) >> 2);
   assign log_held     = log_count_q != '0;
   assign log_head     = log_mem_q[log_head_q];
 
+  // Counter selects
+  // Every counter has its own address compare and the read is an AND-OR of
+  // them, which is shallower than an index taken from the address.
+  for (genvar i = 0; i < TxNumCounters; i++) begin : g_cnt_select
+    assign cnt_select[i] = reg_addr == TxRegCntBase + 12'(4 * i);
+  end
+
+  always_comb begin
+    cnt_data = '0;
+    for (int i = 0; i < TxNumCounters; i++) begin
+      cnt_data |= cnt_select[i] ? cnt_value[i] : '0;
+    end
+  end
+
   // Address decode and read mux
   always_comb begin
-    mapped    = 1'b1;
-    writable  = 1'b0;
-    read_data = '0;
+    mapped       = 1'b1;
+    write_target = '0;
+    pop_select   = 1'b0;
+    reg_data     = '0;
     unique case (reg_addr)
-      TxRegId: read_data = TxIdValue;
-      TxRegVersion: read_data = TxVersionValue;
+      TxRegId: reg_data = TxIdValue;
+      TxRegVersion: reg_data = TxVersionValue;
       TxRegCtrl: begin
-        writable = 1'b1;
-        read_data[TxCtrlEnable] = enable_q;
-        read_data[TxCtrlExternal] = shadow_q.external;
-        read_data[TxCtrlAlign] = shadow_q.align;
+        write_target.ctrl = 1'b1;
+        reg_data[TxCtrlEnable] = enable_q;
+        reg_data[TxCtrlExternal] = shadow_q.external;
+        reg_data[TxCtrlAlign] = shadow_q.align;
       end
-      TxRegStatus: read_data = TxApbDataW'(status_i);
+      TxRegStatus: reg_data = TxApbDataW'(status_i);
       TxRegFrameBase: begin
-        writable  = 1'b1;
-        read_data = {shadow_q.base, 8'h00};
+        write_target.frame_base = 1'b1;
+        reg_data = {shadow_q.base, 8'h00};
       end
       TxRegFrameStride: begin
-        writable  = 1'b1;
-        read_data = {shadow_q.stride, 8'h00};
+        write_target.frame_stride = 1'b1;
+        reg_data = {shadow_q.stride, 8'h00};
       end
       TxRegFrameEvents: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.events);
+        write_target.frame_events = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.events);
       end
       TxRegFrameRepeat: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.repeats);
+        write_target.frame_repeat = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.repeats);
       end
       TxRegT0Offset: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.t0_offset);
+        write_target.t0_offset = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.t0_offset);
       end
       TxRegDeadTime: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.dead_time);
+        write_target.dead_time = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.dead_time);
       end
       TxRegMaxOn: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.max_on);
+        write_target.max_on = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.max_on);
       end
       TxRegAbortClamp: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.abort_clamp);
+        write_target.abort_clamp = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.abort_clamp);
       end
       TxRegFallback: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.fallback);
+        write_target.fallback = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.fallback);
       end
       TxRegSyncTimeout: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.sync_timeout);
+        write_target.sync_timeout = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.sync_timeout);
       end
       TxRegRxTrigDefault: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(shadow_q.rx_trig_default);
+        write_target.rx_trig_default = 1'b1;
+        reg_data = TxApbDataW'(shadow_q.rx_trig_default);
       end
       TxRegIrqStatus: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(irq_status_q);
+        write_target.irq_status = 1'b1;
+        reg_data = TxApbDataW'(irq_status_q);
       end
       TxRegIrqEnable: begin
-        writable  = 1'b1;
-        read_data = TxApbDataW'(irq_enable_q);
+        write_target.irq_enable = 1'b1;
+        reg_data = TxApbDataW'(irq_enable_q);
       end
       TxRegLastStatus: begin
-        read_data = {last_valid_q, 21'b0, last_q.rx_trig, last_q.fired, last_q.flags};
+        reg_data = {last_valid_q, 21'b0, last_q.rx_trig, last_q.fired, last_q.flags};
       end
-      TxRegLastEvent: read_data = {last_q.frame, last_q.event_no};
-      TxRegCurrent: read_data = {current_frame_i, current_event_i};
+      TxRegLastEvent: reg_data = {last_q.frame, last_q.event_no};
+      TxRegCurrent: reg_data = {current_frame_i, current_event_i};
       TxRegErrLogHead: begin
         if (log_held) begin
-          read_data = {log_head.frame, log_head.event_no};
+          reg_data = {log_head.frame, log_head.event_no};
         end
       end
       TxRegErrLogPop: begin
+        pop_select = 1'b1;
         if (log_held) begin
-          read_data = {1'b1, 22'b0, log_head.fired, log_head.flags};
+          reg_data = {1'b1, 22'b0, log_head.fired, log_head.flags};
         end
       end
-      TxRegErrLogStatus: read_data = {log_lost_q, 7'b0, log_overflow_q, 3'b0, log_count_q};
-      TxRegCounterClear: writable = 1'b1;
+      TxRegErrLogStatus: reg_data = {log_lost_q, 7'b0, log_overflow_q, 3'b0, log_count_q};
+      TxRegCounterClear: write_target.counter_clear = 1'b1;
       default: begin
-        if (reg_addr >= TxRegCntBase && reg_addr <= RegCntLast) begin
-          read_data = cnt_value[cnt_index];
-        end else begin
+        if (cnt_select == '0) begin
           mapped = 1'b0;
         end
       end
     endcase
   end
 
-  // Read response
+  // Each term is zero outside its own addresses, so an OR joins them without a mux
+  assign read_data = reg_data | cnt_data;
+  assign writable  = |write_target;
+
+  // Registered decode
   // The decode and the read mux are registered in the setup phase, when
-  // paddr_i is already stable, so the access phase starts from flops. These
-  // flops have no reset because an access held across the release of reset
-  // must see the decode of its own address.
+  // paddr_i is already stable, so the read data and the write enables of the
+  // access phase start from flops. These flops have no reset because an
+  // access held across the release of reset must see the decode of its own
+  // address.
   always_ff @(posedge clk_i) begin
-    read_data_q <= read_data;
-    mapped_q    <= mapped;
-    writable_q  <= writable;
+    read_data_q    <= read_data;
+    mapped_q       <= mapped;
+    writable_q     <= writable;
+    write_target_q <= write_target;
+    pop_select_q   <= pop_select;
   end
 
-  assign write_hit = write_access && writable_q;
+  // Read response
   assign prdata_o = read_access ? read_data_q : '0;
   assign pready_o = ready;
   assign pslverr_o = access && (!mapped_q || (pwrite_i && !writable_q));
@@ -312,7 +355,7 @@ module nbf_tx_regs
   // CTRL pulses
   // Clearing ENABLE is an abort. ABORT wins over STOP and STOP over COMMIT,
   // while the commit's settings are copied in any case.
-  assign ctrl_write = write_hit && reg_addr == TxRegCtrl && pstrb_i[0];
+  assign ctrl_write = write_access && write_target_q.ctrl && pstrb_i[0];
   assign commit_request = ctrl_write && pwdata_i[TxCtrlCommit];
   assign abort_request = ctrl_write &&
       (pwdata_i[TxCtrlAbort] || (enable_q && !pwdata_i[TxCtrlEnable]));
@@ -338,52 +381,45 @@ module nbf_tx_regs
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= ShadowReset;
-    end else if (write_hit) begin
-      unique case (reg_addr)
-        TxRegCtrl: begin
-          if (pstrb_i[0]) begin
-            shadow_q.external <= pwdata_i[TxCtrlExternal];
-            shadow_q.align    <= pwdata_i[TxCtrlAlign];
-          end
-        end
-        TxRegFrameBase: begin
-          shadow_q.base <= AddrHighW'(strobed({shadow_q.base, 8'h00}, pwdata_i, pstrb_i) >> 8);
-        end
-        TxRegFrameStride: begin
-          shadow_q.stride <= AddrHighW'(strobed({shadow_q.stride, 8'h00}, pwdata_i, pstrb_i) >> 8);
-        end
-        TxRegFrameEvents: begin
-          shadow_q.events <= TxEventW'(strobed(32'(shadow_q.events), pwdata_i, pstrb_i));
-        end
-        TxRegFrameRepeat: begin
-          shadow_q.repeats <= TxFrameW'(strobed(32'(shadow_q.repeats), pwdata_i, pstrb_i));
-        end
-        TxRegT0Offset: begin
-          shadow_q.t0_offset <= TxT0W'(strobed(32'(shadow_q.t0_offset), pwdata_i, pstrb_i));
-        end
-        TxRegDeadTime: begin
-          shadow_q.dead_time <= TxDeadW'(strobed(32'(shadow_q.dead_time), pwdata_i, pstrb_i));
-        end
-        TxRegMaxOn: begin
-          shadow_q.max_on <= TxMaxOnW'(strobed(32'(shadow_q.max_on), pwdata_i, pstrb_i));
-        end
-        TxRegAbortClamp: begin
-          shadow_q.abort_clamp <= TxClampW'(strobed(32'(shadow_q.abort_clamp), pwdata_i, pstrb_i));
-        end
-        TxRegFallback: begin
-          shadow_q.fallback <= TxIntervalW'(strobed(32'(shadow_q.fallback), pwdata_i, pstrb_i));
-        end
-        TxRegSyncTimeout: begin
-          shadow_q.sync_timeout <=
-              TxIntervalW'(strobed(32'(shadow_q.sync_timeout), pwdata_i, pstrb_i));
-        end
-        TxRegRxTrigDefault: begin
-          if (pstrb_i[0]) begin
-            shadow_q.rx_trig_default <= pwdata_i[0];
-          end
-        end
-        default: ;
-      endcase
+    end else if (write_access) begin
+      if (write_target_q.ctrl && pstrb_i[0]) begin
+        shadow_q.external <= pwdata_i[TxCtrlExternal];
+        shadow_q.align    <= pwdata_i[TxCtrlAlign];
+      end
+      if (write_target_q.frame_base) begin
+        shadow_q.base <= AddrHighW'(strobed({shadow_q.base, 8'h00}, pwdata_i, pstrb_i) >> 8);
+      end
+      if (write_target_q.frame_stride) begin
+        shadow_q.stride <= AddrHighW'(strobed({shadow_q.stride, 8'h00}, pwdata_i, pstrb_i) >> 8);
+      end
+      if (write_target_q.frame_events) begin
+        shadow_q.events <= TxEventW'(strobed(32'(shadow_q.events), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.frame_repeat) begin
+        shadow_q.repeats <= TxFrameW'(strobed(32'(shadow_q.repeats), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.t0_offset) begin
+        shadow_q.t0_offset <= TxT0W'(strobed(32'(shadow_q.t0_offset), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.dead_time) begin
+        shadow_q.dead_time <= TxDeadW'(strobed(32'(shadow_q.dead_time), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.max_on) begin
+        shadow_q.max_on <= TxMaxOnW'(strobed(32'(shadow_q.max_on), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.abort_clamp) begin
+        shadow_q.abort_clamp <= TxClampW'(strobed(32'(shadow_q.abort_clamp), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.fallback) begin
+        shadow_q.fallback <= TxIntervalW'(strobed(32'(shadow_q.fallback), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.sync_timeout) begin
+        shadow_q.sync_timeout <=
+            TxIntervalW'(strobed(32'(shadow_q.sync_timeout), pwdata_i, pstrb_i));
+      end
+      if (write_target_q.rx_trig_default && pstrb_i[0]) begin
+        shadow_q.rx_trig_default <= pwdata_i[0];
+      end
     end
   end
 
@@ -430,7 +466,7 @@ module nbf_tx_regs
   // Counters
   // A clear in the same cycle as a count keeps the count, so the counter
   // restarts at one.
-  assign cnt_clear = write_hit && reg_addr == TxRegCounterClear && pstrb_i[0] &&
+  assign cnt_clear = write_access && write_target_q.counter_clear && pstrb_i[0] &&
       pwdata_i[ClearCounters];
 
   always_comb begin
@@ -463,14 +499,15 @@ module nbf_tx_regs
   // Error log
   // A pop is taken before a push in the same cycle, so a full log still
   // accepts the entry, and a clear with a push leaves just the new entry.
-  assign log_clear = write_hit && reg_addr == TxRegCounterClear && pstrb_i[0] && pwdata_i[ClearLog];
+  assign log_clear = write_access && write_target_q.counter_clear && pstrb_i[0] &&
+      pwdata_i[ClearLog];
   // The pop follows the valid bit of the word returned, so an entry pushed
   // into an empty log during the setup phase is not taken by this read.
-  assign log_pop = read_access && reg_addr == TxRegErrLogPop && read_data_q[TxApbDataW-1] &&
-      log_held;
+  assign log_pop = read_access && pop_select_q && read_data_q[TxApbDataW-1] && log_held;
+  assign log_full = log_count_q == LogFull;
   assign log_count_kept = log_count_q - LogCountW'(log_pop);
-  assign log_push = flagged && (log_clear || log_count_kept != LogFull);
-  assign log_lose = flagged && !log_clear && log_count_kept == LogFull;
+  assign log_push = flagged && (log_clear || log_pop || !log_full);
+  assign log_lose = flagged && !log_clear && !log_pop && log_full;
   assign log_write_ptr = log_clear ? '0 : log_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -540,10 +577,10 @@ module nbf_tx_regs
     irq_event[IrqCounterSat] = |cnt_step_max;
   end
 
-  assign irq_clear = (write_hit && reg_addr == TxRegIrqStatus && pstrb_i[0]) ?
+  assign irq_clear = (write_access && write_target_q.irq_status && pstrb_i[0]) ?
       pwdata_i[TxNumIrqs-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
-  assign irq_enable_d = (write_hit && reg_addr == TxRegIrqEnable && pstrb_i[0]) ?
+  assign irq_enable_d = (write_access && write_target_q.irq_enable && pstrb_i[0]) ?
       pwdata_i[TxNumIrqs-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -577,6 +614,8 @@ module nbf_tx_regs
   `NBF_ASSERT(SetupAfterDone, psel_i && penable_i |-> !$past(penable_i && pready_o))
   `NBF_ASSERT(AddressStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `NBF_ASSERT(WriteDataStable, psel_i && penable_i && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
+  `NBF_ASSERT(TargetHeld,
+              psel_i && penable_i |-> {write_target_q, pop_select_q} == {write_target, pop_select})
   `NBF_ASSERT(ReadDataOnlyInRead, !read_access |-> prdata_o == '0)
   `NBF_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
 

@@ -73,6 +73,12 @@ two waivers. Catching tests are named `tx:<name>:<seed>`. Every copy builds
 and runs through `dv/run_tx.sh` with a list of its one test, so the build limit
 and the test limit add up to one wall-clock limit.
 
+When the transmit register file moved its write decode into registers made in
+the APB setup phase, rows t11, t12, t26 and t31 kept their faults and moved to
+the lines that now do their jobs. In t31 the counter range check, which the
+fault made always true, became the check that no counter is selected, which
+the fault now makes always false.
+
 ## Flow block
 
 The I/Q and color-flow processor has its own table too, `flow_mutants.tsv`,
