@@ -77,8 +77,9 @@ last_id=$((first_id + count - 1))
 {
   if [[ $new_table -eq 1 ]]; then
     echo "# Every row is a deliberate test bug. It is applied only to a copy of the RTL in the"
-    echo "# mutant build folder, never to rtl/. Rows are never edited. A row leaves only when it"
-    echo "# does not build or its line is gone, and later draws only add rows."
+    echo "# mutant build folder, never to rtl/. A row whose line is rewritten takes the same"
+    echo "# fault on the line that now does that job. A row leaves only when it does not build"
+    echo "# or its line is gone, and later draws only add rows."
   fi
   printf '# draw seed=%s lines=%d ids=%s%02d-%s%02d\n' "$seed" "$count" "$prefix" "$first_id" \
     "$prefix" "$last_id"

@@ -46,7 +46,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   order+=("$id")
 done <"$table"
 
-# A later catching test replaces the drawn one. The table itself is never edited.
+# A later catching test replaces the drawn one, so the table keeps the drawn test.
 while read -r id test; do
   [[ -z $id || $id == \#* ]] && continue
   [[ -n ${unit_of[$id]:-} && -n $test ]] || { echo "bad retest row for $id" >&2; exit 2; }
