@@ -163,6 +163,21 @@ ifeq ($(NBF_UNIT),interp)
 # edge. The die keeps its size: its 4,236 um of edge hold about 2,400 pins at
 # that spacing.
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+# At 40 % utilization and the platform's density of 0.65 the first iteration
+# of detailed routing left 30,524 violations and ran for over 30 minutes, with
+# the coefficient wires crossing the engines on four routing layers. A larger
+# core with the cells spread gives those wires room.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.40
+endif
+
+ifeq ($(NBF_UNIT),line_ctrl)
+# The queue entries are compared and selected in every cycle, and at 40 %
+# utilization and a density of 0.65 detailed routing still had about 48,000
+# violations after its first iteration. The cells are spread as in the
+# interpolator.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.40
 endif
 
 export PRE_CTS_TCL           = $(NBF_ROOT)/syn/pnr_repair.tcl
