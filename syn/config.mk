@@ -171,6 +171,17 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.40
 endif
 
+ifeq ($(NBF_UNIT),regs)
+# The register file has 1,307 ports, 896 of them the coefficient bank. At 40 %
+# utilization and pins two tracks apart, global routing used 16 % of the
+# resources with no overflow, but detailed routing kept about 10,800 Metal2
+# shorts and spacing violations after two iterations. The pins and the cells
+# are spread as in the interpolator.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.40
+endif
+
 ifeq ($(NBF_UNIT),line_ctrl)
 # The queue entries are compared and selected in every cycle, and at 40 %
 # utilization and a density of 0.65 detailed routing still had about 48,000
