@@ -457,12 +457,49 @@ Estimator
      - delayed by 28, ``flags.flow_sat`` set when any result of the line has
        its saturation flag
 
-The range average keeps the last 7 depths of sums per beam, cleared at
-``start_i``. One CORDIC iteration per stage fits easily, and the 28 stages
-are split as the designer sees fit (for example 2 for the average, 3 for
-normalization, 1 for the pre-rotation, 14 iterations, 4 for the log and gain
-arithmetic, 1 for the threshold, the rest as delay). The log2 of the sum of
-lag zero runs beside the CORDIC and waits for it.
+The range average keeps the last 7 depths of sums per beam, cleared at a
+start. The sums, their beam and depth and ``start_i`` are registered at the
+entry of the unit, and the history and the first stage of the average work on
+those registers. The beam select and the pair sums behind it are the deepest
+logic of the unit, and a port in front of them would leave no margin after its
+input budget.
+The line descriptor is still taken at ``start_i`` itself and read one cycle
+after each sum. That is safe because a start never comes in the same cycle as
+a sum. The 28 stages are split as below, one CORDIC iteration per stage.
+
+.. list-table:: Estimator stages
+   :header-rows: 1
+
+   * - Cycles after the sums
+     - Registers
+     - Work
+   * - 1
+     - ``entry_*``
+     - sums, beam, depth and start from the ports
+   * - 2, 3
+     - ``av1_*``, ``av2_*``
+     - range average, pair sums then totals
+   * - 4 to 6
+     - ``nm1_*`` to ``nm3_*``
+     - magnitudes of the lag-one parts, leading one, shift to bit 21, log2 of
+       the lag-zero sum less the range, threshold
+   * - 7 to 21
+     - ``u_cordic``
+     - pre-rotation and 14 iterations
+   * - 22, 23
+     - ``u_log_r1``
+     - log2 of the magnitude
+   * - 24
+     - ``out_*[0]``
+     - shift, range and CORDIC gain taken out of the magnitude log
+   * - 25 to 28
+     - ``out_*[1]`` to ``out_*[4]``
+     - delay
+
+The log2 of the lag-zero sum runs beside the normalization, and its result
+waits beside the CORDIC with the beam, depth and flags. The valid flag, the
+start and the end of line are delayed by shift registers straight from the
+ports, and the end-of-line fields wait in a two-entry queue.
 
 Output
 ------

@@ -56,10 +56,10 @@ module nbf_flow_estimator
   localparam int unsigned LogCalcW = FlowLogW + 2;
   localparam int unsigned LogLat = 2;
   localparam int unsigned CordicLat = FlowCordicIters + 1;
-  // Two stages for the average and three for the normalization, then the
-  // CORDIC, log2 of the magnitude and one for the final arithmetic. The
-  // result is held in the first of the output stages.
-  localparam int unsigned CordicStage = 5;
+  // One stage at the entry, two for the average and three for the
+  // normalization, then the CORDIC, log2 of the magnitude and one for the
+  // final arithmetic. The result is held in the first of the output stages.
+  localparam int unsigned CordicStage = 6;
   localparam int unsigned SideStages = CordicLat + LogLat + 1;
   localparam int unsigned ResultStage = CordicStage + SideStages;
   localparam int unsigned OutStages = FlowEstLat - ResultStage + 1;
@@ -102,6 +102,34 @@ module nbf_flow_estimator
     assign range_mask[k] = k < (1 << line_q.cfg.range_log2);
   end
 
+  // Sums and line start, registered at the entry
+  // The history and the first stage see them one cycle late but read the line
+  // descriptor as it is, which is safe because a start never comes in the
+  // same cycle as a sum.
+  logic                  entry_start_q;
+  logic                  entry_valid_q;
+  flow_sums_t            entry_sum_q;
+  logic [     BeamW-1:0] entry_beam_q;
+  logic [FlowDepthW-1:0] entry_depth_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_start_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_start_q <= start_i;
+      entry_valid_q <= sum_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_i) begin
+      entry_sum_q   <= sum_i;
+      entry_beam_q  <= sum_beam_i;
+      entry_depth_q <= sum_depth_i;
+    end
+  end
+
   // Sums of the previous depths of each beam, newest first
   flow_sums_t history_q[       NBEAM] [HistoryDepth];
   flow_sums_t history  [HistoryDepth];
@@ -109,12 +137,12 @@ module nbf_flow_estimator
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NBEAM; b++) begin
-      if (start_i) begin
+      if (entry_start_q) begin
         for (int k = 0; k < HistoryDepth; k++) begin
           history_q[b][k] <= '0;
         end
-      end else if (sum_valid_i && sum_beam_i == BeamW'(b)) begin
-        history_q[b][0] <= sum_i;
+      end else if (entry_valid_q && entry_beam_q == BeamW'(b)) begin
+        history_q[b][0] <= entry_sum_q;
         for (int k = 1; k < HistoryDepth; k++) begin
           history_q[b][k] <= history_q[b][k-1];
         end
@@ -126,12 +154,12 @@ module nbf_flow_estimator
     for (int k = 0; k < HistoryDepth; k++) begin
       history[k] = '0;
       for (int b = 0; b < NBEAM; b++) begin
-        if (sum_beam_i == BeamW'(b)) begin
+        if (entry_beam_q == BeamW'(b)) begin
           history[k] = history_q[b][k];
         end
       end
     end
-    term[0] = sum_i;
+    term[0] = entry_sum_q;
     for (int k = 1; k < RangeMax; k++) begin
       term[k] = range_mask[k] ? history[k-1] : '0;
     end
@@ -160,14 +188,14 @@ module nbf_flow_estimator
     if (!rst_n) begin
       av1_valid_q <= 1'b0;
     end else begin
-      av1_valid_q <= sum_valid_i;
+      av1_valid_q <= entry_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sum_valid_i) begin
-      av1_beam_q <= sum_beam_i;
-      av1_depth_q <= sum_depth_i;
+    if (entry_valid_q) begin
+      av1_beam_q <= entry_beam_q;
+      av1_depth_q <= entry_depth_q;
       av1_range_q <= line_q.cfg.range_log2;
       av1_threshold_q <= line_q.cfg.threshold;
       av1_sat_q <= term_sat;
