@@ -462,10 +462,10 @@ start. The sums, their beam and depth and ``start_i`` are registered at the
 entry of the unit, and the history and the first stage of the average work on
 those registers. The beam select and the pair sums behind it are the deepest
 logic of the unit, and a port in front of them would leave no margin after its
-input budget.
-The line descriptor is still taken at ``start_i`` itself and read one cycle
-after each sum. That is safe because a start never comes in the same cycle as
-a sum. The 28 stages are split as below, one CORDIC iteration per stage.
+input budget. The line descriptor is still taken at ``start_i`` itself and
+read one cycle after each sum. That is safe because a start never comes in the
+same cycle as a sum. The 28 stages are split as below, one CORDIC iteration
+per stage.
 
 .. list-table:: Estimator stages
    :header-rows: 1

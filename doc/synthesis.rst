@@ -1019,9 +1019,10 @@ Processor units at floorplan
 
 The seven processor units have so far been run to the end of floorplan only,
 with ``NBF_PNR_CORES=2 syn/pnr.sh <unit> floorplan``, two at a time on the
-shared machine. The autocorrelator ran on ``09430fc`` and the other units on
-``3b5c27d``, whose RTL and settings for them are the same. The cells are
-those of the synthesis report. The setup slack is the worst at the slow
+shared machine. The autocorrelator ran on ``09430fc``, the estimator on
+``2571ed1`` (with its entry registers) and the other units on ``3b5c27d``,
+whose RTL and settings for them are the same. The cells are those of the
+synthesis report. The setup slack is the worst at the slow
 corner on the floorplan database, first as the flow leaves it (its metric
 ``floorplan__timing__setup__ws``) and then after ``remove_buffers`` and
 ``repair_design -pre_placement``, which build the fanout trees as
@@ -1055,9 +1056,9 @@ corner on the floorplan database, first as the flow leaves it (its metric
      - +1.481
      - +1.862
    * - ``flow_estimator``
-     - 33,634
-     - -0.178
-     - +0.059
+     - 35,183
+     - +2.967
+     - +2.967
    * - ``flow_output``
      - 16,124
      - +2.052
@@ -1066,15 +1067,20 @@ corner on the floorplan database, first as the flow leaves it (its metric
 The register file's figure at floorplan is fanout. Its retiming flop drives
 the reset pins and the ready term of the APB access decode (``pready_o``),
 with no buffer tree before placement. With the trees built, its worst path
-runs from ``penable_i`` to ``prdata_o``. The estimator's worst path runs from
-``sum_beam_i``, after the 3.5 ns input budget, through the beam select of the
-sum history and the first pair sum of the range average into ``av1_r0_q``
-(27 cell levels). It has no margin left for placement and wires, so it is the
-first path to watch when the unit is laid out. At the block top the input
-comes straight from a register of the autocorrelator.
+runs from ``penable_i`` to ``prdata_o``. The estimator's worst path used to
+run from ``sum_beam_i``, after the 3.5 ns input budget, through the beam
+select of the sum history and the first pair sum of the range average into
+``av1_r0_q`` (27 cell levels, -0.178 ns at floorplan and +0.059 ns after
+fanout repair on ``3b5c27d``), which left no margin for placement and wires.
+The estimator now registers its sums and start at its entry and keeps its
+latency with one output stage less, so every input ends at a flop after at
+most two cells. Its worst figure is then the reset budget of its retiming
+flop, and its worst logic path runs from the pair sums to the totals of the
+average (``av1_r0_q`` to ``av2_r0_q``, 23 levels, +4.114 ns after fanout
+repair).
 
 The decimator, the autocorrelator and the estimator are close to 40,000 cells,
-and one beam is their smallest size. The seven units add up to 145,151 cells,
+and one beam is their smallest size. The seven units add up to 146,700 cells,
 so the whole processor at one beam is far past that size (it has not been
 synthesized whole at one beam). The autocorrelator's floorplan placed its four
 macros in the two rows of ``syn/corr_macros.tcl``, and its cells fill about
