@@ -191,6 +191,15 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.40
 endif
 
+ifneq ($(filter tx table_fetch,$(NBF_UNIT)),)
+# Hold repair pads the port-fed registers, and in the transmit block and the
+# table fetch it put delay cells on paths that also carry setup-critical logic
+# (m_axi_rdata_i into the descriptor check, start_i into the address), until
+# their setup slack was zero or less, and the transmit block lost another
+# 0.08 ns in detailed routing. Repair keeps 0.3 ns of setup slack instead.
+export SETUP_SLACK_MARGIN = 0.3
+endif
+
 export PRE_CTS_TCL           = $(NBF_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(NBF_ROOT)/syn/pnr_repair.tcl
 export POST_FINAL_REPORT_TCL = $(NBF_ROOT)/syn/pnr_signoff.tcl
