@@ -347,9 +347,10 @@ entries compare their ``w0`` with a register, ``swap_w0_q`` (see Read ports
 of the queue), so no path runs from ``period_i`` into them. A
 fetch result for a queued line steps the fetch pointer, and the tick's other
 pointer updates follow. Line control carries the pointer through those
-updates both with and without the step and selects one at the end, so the
-tag compare of the result does not lead the pointer compare chain. These
-three changes came from the layout run of line control on ``810b5cd``, where
+updates both with and without a result for the running fetch and selects one
+at the end, so the tag compare of the result does not lead the pointer
+compare chain. These three changes came from the layout run of line control
+on ``810b5cd``, where
 the worst setup paths started at ``swap_ptr_q`` after placement (-1.13 ns),
 at ``tf_result_i`` after clock tree synthesis (-0.20 ns) and at ``period_i``
 into ``cut_q`` after global routing (-0.29 ns). ``swap_w0_q`` came from the
@@ -367,6 +368,25 @@ tick, and they reach the tick at the depth of ``phase_i``, ``commit_i`` and
 ``stop_i``. This came from the layout run on ``6f8810f``, whose worst path
 after global routing (-0.081 ns) ran from ``period_i`` through the
 permission into the queue entries.
+
+A result does more than step the pointer. It ends the running fetch and
+decides the descriptor of an untriggered line, and both change whether a
+trigger at the same tick pushes its line with the table still open, which the
+pointer updates and the pick read. A path from ``tf_result_i`` through the
+tag match and the pick into ``fetch_ptr_q`` would follow the 3.5 ns input
+budget with about 25 cell levels. ``nbf_line_fetch`` therefore works out
+the whole cycle twice, without and with a result for the running fetch: the
+descriptors, the running fetch, the good table, the cancel, the swap verdict,
+the open table of a pushed line and the pick. Both come from the registers and
+the other inputs, and the tag match of the result only selects one. Line
+control gets the open table of a pushed line for both outcomes
+(``push_open_o``) and uses each in its own copy of the pointer updates. With a
+result, the good table takes ``tag_q`` as its tag, which the result's tag
+equals whenever it matches. For example, a trigger that comes with the
+rejection of its line's table pushes the line closed and moves a fetch pointer
+at the tail past it, while the same trigger without the result pushes it open
+and leaves the pointer on it. Both pointers are ready before the result's tag
+is compared.
 
 Read ports of the queue
 ~~~~~~~~~~~~~~~~~~~~~~~

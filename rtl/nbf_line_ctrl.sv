@@ -167,11 +167,11 @@ module nbf_line_ctrl
   queue_ptr_t tail_q, tail_d;
   queue_ptr_t swap_ptr_q, swap_ptr_d;
   queue_ptr_t fetch_ptr_q, fetch_ptr_d;
-  // Fetch pointer without [0] and with [1] the step of a fetch result. Both are carried
-  // through the pointer updates and one is picked at the end, which keeps the tag compare
-  // of the result off the pointer compare chain.
+  // Fetch pointer without [0] and with [1] a result for the running fetch, which steps it when
+  // the fetch is for a queued line. Both are carried through the pointer updates and the tag
+  // match of the result selects one at the end, which keeps the tag compare off the pointer
+  // compare chain.
   queue_ptr_t fetch_next[2];
-  logic result_step;
   logic last_trig_valid_q, last_trig_valid_d;
   // Pointer of the newest triggered line, which is always the newest entry while it is valid
   // (LastTriggerAtTail), so its reads come from the newest entry
@@ -179,7 +179,12 @@ module nbf_line_ctrl
   logic [LineW-1:0] next_line;
 
   // Table fetch
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The verdict of the head descriptor comes in through fetch_push_open
   pending_t pend_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Whether a trigger pushes its line with the table still open, for the same two outcomes
+  logic [1:0] fetch_push_open;
   logic fetch_take;
   logic fetch_running;
   queue_ptr_t retire_fetch_ptr;
@@ -209,7 +214,6 @@ module nbf_line_ctrl
   logic push_open;
   logic result_write;
   logic swap_rejected;
-  logic early_cancel;
   table_errors_t retire_errors;
   logic [WidxW-1:0] since_trigger;
   logic [LenW+1:0] cut_limit;
@@ -337,8 +341,7 @@ module nbf_line_ctrl
     head_d            = head_q;
     tail_d            = tail_q;
     swap_ptr_d        = swap_ptr_q;
-    fetch_next        = '{fetch_ptr_q, fetch_ptr_q + 1'b1};
-    result_step       = 1'b0;
+    fetch_next        = '{fetch_ptr_q, (fetch_ptr_q != tail_q) ? fetch_ptr_q + 1'b1 : fetch_ptr_q};
     last_trig_valid_d = last_trig_valid_q;
     last_trig_ptr_d   = last_trig_ptr_q;
     empty_merge       = 1'b0;
@@ -374,7 +377,6 @@ module nbf_line_ctrl
       queue_d[fetch_idx].status.flags.table_crc    = tf_result_i.err_crc;
       queue_d[fetch_idx].status.flags.table_axi    = tf_result_i.err_axi;
       queue_d[fetch_idx].status.flags.table_format = tf_result_i.err_format;
-      result_step                                  = 1'b1;
     end
 
     if (phase_i) begin
@@ -447,23 +449,20 @@ module nbf_line_ctrl
           new_entry.status.flags.table_crc    = pend_head.err_crc;
           new_entry.status.flags.table_axi    = pend_head.err_axi;
           new_entry.status.flags.table_format = pend_head.err_format;
-          push_open                           = !pend_head.decided;
         end else begin
           new_entry.cfg  = frame_cfg_next;
           new_entry.addr = table_addr_next;
           table_take     = 1'b1;
-          push_open      = 1'b1;
         end
 
-        // Too little time left before the swap to finish the fetch
-        if (early_cancel) begin
-          push_open = 1'b0;
-        end
+        // The table stays open unless it was rejected or too little time is left before the
+        // swap to finish the fetch
+        push_open = result_match ? fetch_push_open[1] : fetch_push_open[0];
         new_entry.table_open = push_open;
         queue_d[push_ptr[QueueIdxW-1:0]] = new_entry;
         tail_d = push_ptr + 1'b1;
         for (int k = 0; k < 2; k++) begin
-          if (!push_open && (fetch_next[k] == push_ptr)) begin
+          if (!fetch_push_open[k] && (fetch_next[k] == push_ptr)) begin
             fetch_next[k] = push_ptr + 1'b1;
           end
         end
@@ -518,7 +517,7 @@ module nbf_line_ctrl
         end
       end
     end
-    fetch_ptr_d = result_step ? fetch_next[1] : fetch_next[0];
+    fetch_ptr_d = result_match ? fetch_next[1] : fetch_next[0];
   end
 
   assign swap_w0_d = (locked_i && phase_i) ? period_i - SwapLead + 1'b1 : period_i - SwapLead;
@@ -651,7 +650,7 @@ module nbf_line_ctrl
       .tf_result_i        (tf_result_i),
       .result_match_o     (result_match),
       .swap_good_o        (swap_good),
-      .early_cancel_o     (early_cancel),
+      .push_open_o        (fetch_push_open),
       .pend_head_o        (pend_head),
       .table_take_o       (fetch_take),
       .running_o          (fetch_running),

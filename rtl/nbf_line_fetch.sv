@@ -52,7 +52,7 @@ module nbf_line_fetch
     input  fetch_result_t                tf_result_i,
     output logic                         result_match_o,
     output logic                         swap_good_o,
-    output logic                         early_cancel_o,
+    output logic          [         1:0] push_open_o,
     output pending_t                     pend_head_o,
     output logic                         table_take_o,
     output logic                         running_o,
@@ -84,13 +84,24 @@ module nbf_line_fetch
     table_addr_t addr;
   } pick_t;
 
+  // What a cycle does to the descriptors and the running fetch
+  typedef struct packed {
+    logic running;
+    logic good_valid;
+    logic [LineW-1:0] good_tag;
+    logic cancel;
+    logic swap_good;
+    logic early_cancel;
+    logic push_open;
+    pending_t pend_head;
+  } outcome_t;
+
   // Pick and untriggered lines
   pending_t pend_q[PendDepth];
   pending_t pend_d[PendDepth];
   pending_t pend_head;
   logic [PendCountW-1:0] pend_count;
   logic pend_full;
-  logic pend_good;
   pick_t pick_now;
   pick_t pick_q, pick_d;
   pick_t pick_untriggered;
@@ -100,14 +111,11 @@ module nbf_line_fetch
   logic [PendCountW-1:0] pend_count_next;
   logic pend_full_next;
   logic take_frame;
-  logic push_open;
   logic start;
-  logic decide;
   logic advance;
 
   // Running fetch and good table
   logic result_match;
-  logic early_cancel;
   logic swap_good;
   logic running_q, running_d;
   logic [LineW-1:0] tag_q, tag_d;
@@ -120,8 +128,15 @@ module nbf_line_fetch
   logic [LineW-1:0] tf_tag_q;
   logic tf_cancel_q, tf_cancel_d;
 
+  // Both outcomes of the fetch result
+  // The cycle is worked out without [0] and with [1] a result for the running fetch, from the
+  // registers and the other inputs, and the tag match of the result only selects one. This
+  // keeps the tag compare out of the pick and the pointer updates of line control.
+  outcome_t outcome[2];
+  pending_t pend_outcome[2][PendDepth];
+  pick_t pick_outcome[2];
+
   assign result_match = tf_result_valid_i && running_q && (tf_result_i.tag == tag_q);
-  assign decide = result_match && !queued_i;
   assign advance = phase_i && (trig_i || retire_i);
 
   always_comb begin
@@ -136,131 +151,149 @@ module nbf_line_fetch
   assign start = pick_q.valid && !running_q && !good_valid_q && !commit_i && !stop_i &&
                  !(phase_i && (swap_i || trig_i || retire_i || activate_i));
 
-  // Pending descriptors
-  // A result is entered first, because a commit, trigger or retirement in the
-  // same cycle reads it. A start never comes in a cycle with any of them.
+  // Descriptors and running fetch for each outcome
+  // The steps follow the order of the queue side: result, commit or stop, activation, swap,
+  // then the trigger or retirement, and the start last. The result comes first, because a
+  // commit, trigger or retirement in the same cycle reads it. A start never comes in a cycle
+  // with any of them.
   always_comb begin
-    pend_d    = pend_q;
-    pend_good = 1'b0;
+    outcome_t step;
+    pending_t pend[PendDepth];
+    logic pend_good;
 
-    if (decide) begin
-      for (int i = 0; i < PendDepth; i++) begin
-        if (pend_q[i].valid && !pend_q[i].decided) begin
-          pend_d[i].decided    = 1'b1;
-          pend_d[i].err_crc    = tf_result_i.err_crc;
-          pend_d[i].err_axi    = tf_result_i.err_axi;
-          pend_d[i].err_format = tf_result_i.err_format;
+    for (int r = 0; r < 2; r++) begin
+      step            = '0;
+      step.running    = running_q;
+      step.good_valid = good_valid_q;
+      step.good_tag   = good_tag_q;
+      pend            = pend_q;
+      pend_good       = 1'b0;
+
+      // Result, whose tag is tag_q
+      if (r == 1) begin
+        step.running = 1'b0;
+        if (tf_result_i.good) begin
+          step.good_valid = 1'b1;
+          step.good_tag   = tag_q;
+        end
+        if (!queued_i) begin
+          for (int i = 0; i < PendDepth; i++) begin
+            if (pend_q[i].valid && !pend_q[i].decided) begin
+              pend[i].decided    = 1'b1;
+              pend[i].err_crc    = tf_result_i.err_crc;
+              pend[i].err_axi    = tf_result_i.err_axi;
+              pend[i].err_format = tf_result_i.err_format;
+            end
+          end
         end
       end
-    end
 
-    for (int i = 0; i < PendDepth; i++) begin
-      pend_good |= pend_d[i].valid && pend_d[i].decided &&
-                   !(pend_d[i].err_crc || pend_d[i].err_axi || pend_d[i].err_format);
-    end
-    if (commit_i || stop_i) begin
-      pend_d = '{default: '0};
-    end
-    pend_head = pend_d[0];
-
-    if (advance) begin
-      for (int i = 0; i < PendDepth - 1; i++) begin
-        pend_d[i] = pend_d[i+1];
-      end
-      pend_d[PendDepth-1] = '0;
-    end
-
-    if (start && pick_q.untriggered) begin
       for (int i = 0; i < PendDepth; i++) begin
-        if (PendCountW'(i) == pick_q.slot) begin
-          pend_d[i]       = '0;
-          pend_d[i].valid = 1'b1;
-          pend_d[i].cfg   = pick_q.cfg;
-          pend_d[i].addr  = pick_q.addr;
+        pend_good |= pend[i].valid && pend[i].decided &&
+                     !(pend[i].err_crc || pend[i].err_axi || pend[i].err_format);
+      end
+
+      // Commit and stop drop the tables of the untriggered lines
+      // A good table that is given up is cancelled as well, so the fetch unit leaves its good
+      // state.
+      if (commit_i || stop_i) begin
+        pend = '{default: '0};
+        if (step.running && !queued_i) begin
+          step.running = 1'b0;
+          step.cancel  = 1'b1;
+        end
+        if (pend_good) begin
+          step.good_valid = 1'b0;
+          step.cancel     = 1'b1;
         end
       end
+      step.pend_head = pend[0];
+
+      if (phase_i) begin
+        if (activate_i) begin
+          step.good_valid = 1'b0;
+        end
+
+        if (swap_i) begin
+          step.swap_good = step.good_valid && (step.good_tag == swap_line_i);
+          if (!step.swap_good && step.running && (tag_q == swap_line_i)) begin
+            step.running = 1'b0;
+            step.cancel  = 1'b1;
+          end
+        end
+
+        if (trig_i) begin
+          // An empty line gives up its table
+          if (line_empty_i) begin
+            if (step.running && (tag_q == empty_line_i)) begin
+              step.running = 1'b0;
+              step.cancel  = 1'b1;
+            end
+            if (step.good_valid && (step.good_tag == empty_line_i)) begin
+              step.good_valid = 1'b0;
+              step.cancel     = 1'b1;
+            end
+          end
+
+          // Too little time left before the swap to finish the fetch
+          step.early_cancel = step.pend_head.valid && !step.pend_head.decided && step.running &&
+                              (age_q == 2'd3) && tf_hdr_seen_i &&
+                              (tf_remaining_i > WordsW'(CancelLimit));
+          if (step.early_cancel) begin
+            step.running = 1'b0;
+            step.cancel  = 1'b1;
+          end
+        end else if (retire_i && step.pend_head.valid) begin
+          if (!step.pend_head.decided && step.running && retire_at_tail_i) begin
+            step.running = 1'b0;
+            step.cancel  = 1'b1;
+          end
+          if (step.good_valid && (step.good_tag == next_line_i)) begin
+            step.good_valid = 1'b0;
+            step.cancel     = 1'b1;
+          end
+        end
+      end
+
+      // Whether a trigger pushes its line with the table still open
+      step.push_open = !step.pend_head.valid || (!step.pend_head.decided && !step.early_cancel);
+
+      if (advance) begin
+        for (int i = 0; i < PendDepth - 1; i++) begin
+          pend[i] = pend[i+1];
+        end
+        pend[PendDepth-1] = '0;
+      end
+
+      if (start && pick_q.untriggered) begin
+        for (int i = 0; i < PendDepth; i++) begin
+          if (PendCountW'(i) == pick_q.slot) begin
+            pend[i]       = '0;
+            pend[i].valid = 1'b1;
+            pend[i].cfg   = pick_q.cfg;
+            pend[i].addr  = pick_q.addr;
+          end
+        end
+      end
+
+      outcome[r]      = step;
+      pend_outcome[r] = pend;
     end
   end
 
-  // Running fetch and good table
-  // The steps follow the order of the queue side: result, commit or stop, activation, swap,
-  // then the trigger or retirement, and the start last.
+  // The tag match selects the outcome
   always_comb begin
-    running_d    = running_q;
-    tag_d        = tag_q;
-    age_d        = age_q;
-    good_valid_d = good_valid_q;
-    good_tag_d   = good_tag_q;
-    tf_cancel_d  = 1'b0;
-    swap_good    = 1'b0;
-    early_cancel = 1'b0;
+    pend_d       = pend_outcome[result_match];
+    pend_head    = outcome[result_match].pend_head;
+    good_valid_d = outcome[result_match].good_valid;
+    good_tag_d   = outcome[result_match].good_tag;
+    tf_cancel_d  = outcome[result_match].cancel;
+    swap_good    = outcome[result_match].swap_good;
+    pick_d       = pick_outcome[result_match];
 
-    if (result_match) begin
-      running_d = 1'b0;
-      if (tf_result_i.good) begin
-        good_valid_d = 1'b1;
-        good_tag_d   = tf_result_i.tag;
-      end
-    end
-
-    // Commit and stop drop the tables of the untriggered lines
-    // A good table that is given up is cancelled as well, so the fetch unit leaves its good state.
-    if (commit_i || stop_i) begin
-      if (running_d && !queued_i) begin
-        running_d   = 1'b0;
-        tf_cancel_d = 1'b1;
-      end
-      if (pend_good) begin
-        good_valid_d = 1'b0;
-        tf_cancel_d  = 1'b1;
-      end
-    end
-
-    if (phase_i) begin
-      if (activate_i) begin
-        good_valid_d = 1'b0;
-      end
-
-      if (swap_i) begin
-        swap_good = good_valid_d && (good_tag_d == swap_line_i);
-        if (!swap_good && running_d && (tag_q == swap_line_i)) begin
-          running_d   = 1'b0;
-          tf_cancel_d = 1'b1;
-        end
-      end
-
-      if (trig_i) begin
-        // An empty line gives up its table
-        if (line_empty_i) begin
-          if (running_d && (tag_q == empty_line_i)) begin
-            running_d   = 1'b0;
-            tf_cancel_d = 1'b1;
-          end
-          if (good_valid_d && (good_tag_d == empty_line_i)) begin
-            good_valid_d = 1'b0;
-            tf_cancel_d  = 1'b1;
-          end
-        end
-
-        // Too little time left before the swap to finish the fetch
-        early_cancel = pend_head.valid && !pend_head.decided && running_d && (age_q == 2'd3) &&
-                       tf_hdr_seen_i && (tf_remaining_i > WordsW'(CancelLimit));
-        if (early_cancel) begin
-          running_d   = 1'b0;
-          tf_cancel_d = 1'b1;
-        end
-      end else if (retire_i && pend_head.valid) begin
-        if (!pend_head.decided && running_d && retire_at_tail_i) begin
-          running_d   = 1'b0;
-          tf_cancel_d = 1'b1;
-        end
-        if (good_valid_d && (good_tag_d == next_line_i)) begin
-          good_valid_d = 1'b0;
-          tf_cancel_d  = 1'b1;
-        end
-      end
-    end
-
+    running_d = outcome[result_match].running;
+    tag_d     = tag_q;
+    age_d     = age_q;
     if (start) begin
       running_d = 1'b1;
       tag_d     = pick_q.tag;
@@ -305,8 +338,9 @@ module nbf_line_fetch
   assign pend_full_next = pend_full && !commit_i && !stop_i && !advance;
 
   // A trigger or retirement without a descriptor takes the frame's next table
-  assign take_frame = advance && !pend_head.valid;
-  assign push_open = !pend_head.valid || (!pend_head.decided && !early_cancel);
+  // A result changes only the verdict of a descriptor, so the pick reads the head descriptor's
+  // valid bit, settings and address from the outcome without a result.
+  assign take_frame = advance && !outcome[0].pend_head.valid;
 
   // Next untriggered line after this cycle
   always_comb begin
@@ -328,9 +362,9 @@ module nbf_line_fetch
     pick_pushed       = '0;
     pick_pushed.valid = 1'b1;
     pick_pushed.tag   = next_line_i;
-    if (pend_head.valid) begin
-      pick_pushed.cfg  = pend_head.cfg;
-      pick_pushed.addr = pend_head.addr;
+    if (outcome[0].pend_head.valid) begin
+      pick_pushed.cfg  = outcome[0].pend_head.cfg;
+      pick_pushed.addr = outcome[0].pend_head.addr;
     end else begin
       pick_pushed.cfg  = frame_cfg_next_i;
       pick_pushed.addr = table_addr_next_i;
@@ -338,25 +372,28 @@ module nbf_line_fetch
   end
 
   // A retirement never takes a table while a step is pending (NoStepOnStep). Should it ever, the
-  // pick is dropped, because its stepped address would be one table short.
-  assign pick_stale = start || (result_match && queued_i) || (phase_i && swap_i && fetch_at_swap_i) ||
+  // pick is dropped, because its stepped address would be one table short. A result of a queued
+  // line drops the pick as well.
+  assign pick_stale = start || (phase_i && swap_i && fetch_at_swap_i) ||
                       (take_frame && table_step_i);
 
   // The queued line keeps the pick unless a trigger empties it, and then the trigger's line
   // takes its place, as it does when nothing was queued
   always_comb begin
-    if (queued_i && !(line_empty_i && fetch_at_cut_i)) begin
-      pick_d = pick_now;
-      if (line_cut_i && fetch_at_cut_i) begin
-        pick_d.cfg.length = cut_length_i;
+    for (int r = 0; r < 2; r++) begin
+      if (queued_i && !(line_empty_i && fetch_at_cut_i)) begin
+        pick_outcome[r] = pick_now;
+        if (line_cut_i && fetch_at_cut_i) begin
+          pick_outcome[r].cfg.length = cut_length_i;
+        end
+      end else if (phase_i && trig_i && outcome[r].push_open) begin
+        pick_outcome[r] = pick_pushed;
+      end else begin
+        pick_outcome[r] = pick_untriggered;
       end
-    end else if (phase_i && trig_i && push_open) begin
-      pick_d = pick_pushed;
-    end else begin
-      pick_d = pick_untriggered;
-    end
-    if (pick_stale) begin
-      pick_d.valid = 1'b0;
+      if (pick_stale || ((r == 1) && queued_i)) begin
+        pick_outcome[r].valid = 1'b0;
+      end
     end
   end
 
@@ -394,7 +431,7 @@ module nbf_line_fetch
 
   assign result_match_o = result_match;
   assign swap_good_o    = swap_good;
-  assign early_cancel_o = early_cancel;
+  assign push_open_o    = {outcome[1].push_open, outcome[0].push_open};
   assign pend_head_o    = pend_head;
   assign table_take_o   = start && pick_q.untriggered;
   assign running_o      = running_q;
