@@ -118,10 +118,11 @@ else ifeq ($(NBF_UNIT),table_fetch)
 # overflowed on Metal2 and Metal3 there at 17 % average use
 export PLACE_DENSITY = 0.40
 # After detailed routing the clock reaches the macros later than global
-# routing estimated, and 122 macro data and address pins missed hold by up to
-# 0.21 ns with the default margin, which nothing repairs after routing. The
-# margin of this unit covers that shift.
-export HOLD_SLACK_MARGIN = 0.5
+# routing estimated, and macro data and address pins missed hold after
+# routing by up to 0.21 ns with the default margin and by up to 0.08 ns with
+# a margin of 0.5 ns, which nothing repairs after routing. The margin of this
+# unit covers that shift.
+export HOLD_SLACK_MARGIN = 0.7
 # At 0.40 placement still reached a weighted congestion of 1.77 next to the
 # macros, which the automatic macro placer had put inside the core with pins
 # on their lower edges only (all on Metal2). syn/tf_macros.tcl puts
