@@ -11,8 +11,13 @@ models of the standard cell library and the clock is ideal.
 Running it
 ----------
 
-``make synth`` builds the product size (``NCH`` = 64, ``NBEAM`` = 4) and
-``make synth NBF_NCH=16 NBF_NBEAM=2`` builds the reduced size used for layout.
+``make synth`` synthesizes and times the three blocks at their full size, one
+after the other: ``make synth-rx`` the receive beamformer (``NCH`` = 64,
+``NBEAM`` = 4), ``make synth-tx`` the transmit beamformer (64 elements) and
+``make synth-flow`` the processor (4 beams). A block fails the target when a
+setup path fails at the slow corner, and hold is left to the layout. ``make
+synth-rx NBF_NCH=16 NBF_NBEAM=2`` builds the reduced receive size that the
+gate-level check uses.
 Each size has its own folders under ``build/syn`` (``results``, ``logs``,
 ``reports`` and ``objects``, then ``ihp-sg13g2/nbf_<NCH>x<NBEAM>/base``), so
 the two builds can sit side by side. The summary of a run is printed and
@@ -126,7 +131,36 @@ without them.
 Results
 -------
 
-Both sizes ran on commit ``a4011f8``, whose RTL is the release's: the reset
+``make synth-tx`` and ``make synth-flow`` ran on commit ``24a1a1f`` with two
+threads each, beside two layouts. Both meet setup at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Transmit beamformer, 64 elements
+     - Processor, 4 beams
+   * - Synthesis run time
+     - 963 s
+     - 1,276 s
+   * - Standard cells as synthesized and after fanout repair
+     - 92,728 and 51,569
+     - 408,993 and 215,981
+   * - Standard cell area after fanout repair
+     - 1,049,766 um2
+     - 3,374,769 um2, plus 16 macros (2,401,638 um2)
+   * - Setup WNS and failing endpoints, slow corner
+     - +2.109 ns, 0
+     - +1.504 ns, 0
+   * - Hold WNS before clock tree synthesis, fast corner
+     - -0.127 ns
+     - -0.462 ns
+
+The processor's worst paths run from the decimator's tail flag into the
+accumulators of its filter lanes (35 cell levels).
+
+The receive beamformer's runs below used ``make synth``, which then built that
+block alone and is now ``make synth-rx``. Both sizes ran on commit ``a4011f8``, whose RTL is the release's: the reset
 retiming flops, the skip qualifier and line control with the registered
 trigger permission and the shared queue read ports. The runs shared the
 machine with five unit layouts. The last column is the earlier product run on
@@ -307,20 +341,26 @@ levels, +2.395 ns). Deep paths remain in the summation (35 and 36 levels,
 above the team's budget of about 25, but with 2 ns to spare at the slow
 corner) and the CRC of a whole 64-bit word in one cycle in the parser (25
 levels). The APB write decode from ``paddr_i`` into the counters and the
-error log (17 to 20 levels) is the one the register file's layout is short
-on (see Layout on the release RTL).
+error log (17 to 20 levels) is the one the register file's layout was short
+on before its write decode was registered in the APB setup phase.
 
 Layout
 ------
 
-The reduced build is about 300,000 cells after fanout repair, which is far
-more than the flow can route here in a working day (about 30,000 cells route
-in an hour). We therefore lay out the block unit by unit, each unit at the
-smallest size its parameters allow, with the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as synthesis. ``make pnr UNIT=<unit>`` runs one unit
-from RTL to a routed and filled layout in ``build/pnr/<unit>``, and ``make
-pnr`` runs every unit in turn. ``make pnr-report`` prints the summary table
-again from the flow's reports, and a unit without reports shows as failed.
+Each block is past the 40,000 cells that the requirements allow for a whole
+layout. The reduced receive build is about 300,000 cells after fanout repair
+and the processor 215,981 at four beams (146,700 in its units at one beam),
+so both are laid out unit by unit, each unit at the smallest size its
+parameters allow. The transmit beamformer is laid out whole at 16 elements
+(unit ``tx``, about 37,000 cells). Every unit uses the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis.
+
+``make pnr`` lays out every unit of ``syn/config.mk`` from RTL to a routed
+and filled layout in ``build/pnr/<unit>``. It runs ``PNR_JOBS`` units at once
+(two by default), each with its share of ``JOBS`` threads, writes the flow's
+output of each unit to ``build/pnr/<unit>.log`` and ends with the summary of
+``make pnr-report``, which fails the target when any unit misses or has no
+reports. ``make pnr UNIT="<unit> ..."`` runs the units named.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +395,9 @@ again from the flow's reports, and a unit without reports shows as failed.
    * - ``table_fetch``
      - ``nbf_table_fetch``
      - NCH = 16, NBEAM = 2, eight 1P macros
+   * - ``tx``
+     - ``nbf_tx_top``
+     - NCH = 16, the whole transmit beamformer
    * - ``flow_regs``
      - ``nbf_flow_regs``
      - NBEAM = 1
@@ -381,12 +424,10 @@ NCH = 2 is the smallest size at which every unit elaborates (the summation
 tree needs two inputs). The table fetch stays at NCH = 16 because its code
 rows are NCH bits wide and the smallest 1,024-word macro is 16 bits wide.
 
-The I/Q and color-flow processor is 209,653 cells at four beams
-(``make synth-flow``), so it is laid out unit by unit too, from the children
-of ``nbf_flow_top`` at one beam, the smallest count the register file
-accepts. These units take the processor's file list, and the mixer and the
-output take its memory limit for the sine table and the output FIFO. The
-transmit beamformer is laid out whole at 16 elements (unit ``tx``).
+The processor's units are the children of ``nbf_flow_top`` at one beam, the
+smallest count its register file accepts. They take the processor's file
+list, and the mixer and the output take its memory limit for the sine table
+and the output FIFO.
 
 A unit passes when every net is routed, the detailed router reports no DRC
 violation, and setup and hold slack are zero or more at both the slow
@@ -440,579 +481,138 @@ horizontal Metal5 stripes (2 um wide, 10 um pitch) cross them and connect to
 the TopMetal1 stripes of the core grid. Both ``VDD!`` and ``VDDARRAY!`` join
 the core ``VDD``. The macros keep a 10 um placement halo.
 
+Unit floorplans
+~~~~~~~~~~~~~~~
+
+Most units take the platform's defaults at 40 % utilization. The others
+differ as ``syn/config.mk`` gives with its reasons:
+
+- The sample memory, the table fetch and the autocorrelator have fixed dies
+  for their macros. The table fetch and the autocorrelator place their macros
+  in rows along the top and the bottom edge with their pin edges facing the
+  logic (``syn/tf_macros.tcl``, ``syn/corr_macros.tcl``), and their I/O pins
+  go on the left and right edges.
+- The interpolator, the register file and line control use 30 % utilization
+  and a placement density of 0.40, and the interpolator and the register file
+  put their pins four tracks apart. The first two have 1,606 and 1,307 ports,
+  most of them the coefficient bank, and at the defaults detailed routing kept
+  about 10,000 Metal2 shorts and spacing violations for hours.
+- The table fetch repairs hold to a margin of 0.7 ns, because after detailed
+  routing the clock reaches its macros later than global routing estimated,
+  and the macros' hold time is 0.99 ns at the slow corner.
+- The transmit block and the table fetch keep 0.3 ns of setup slack in timing
+  repair (``SETUP_SLACK_MARGIN``). Hold repair otherwise fills the port paths
+  with delay cells until their setup slack is zero, and detailed routing then
+  takes a little more.
+
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made on a shared machine with two or three cores each.
-Six runs reached the end of the flow, and ``make pnr-report`` prints their
-summary lines (every unit but the register file passes):
-
-.. code-block:: text
-
-   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
-   stream_out     22052      0     387354      2.055      5.126     0.356     0.154     0        0  met    ad009fe
-   regs           18996      0     366739     -0.425      1.679     0.359     0.172     0        0  FAIL   b768dc6
-   ingest          2762      0      41606      2.941      5.170     0.392     0.176     0        0  met    c47dd3c
-   delay_gen       3262      0      50460      1.430      2.468     0.386     0.182     0        0  met    8743ff3
-   sample_mem      9003      2     340376      0.757      4.283     0.303     0.118     0        0  met    8743ff3
-   sum             7797      0     127150      0.722      4.298     0.379     0.162     0        0  met    810b5cd
-
-For the runs that did not reach the end of the flow, the figures come from the
-flow's metrics (``logs/.../*.json``) and reports of the last stage that each
-run finished. Slack after global routing is the flow's estimate from the
-global routes.
+The table gives the latest layout of each unit that reached the end of the
+flow. Every unit in it has every net routed and no DRC violation. The units
+of the stream output, the ingest, the delay generator, the summation and the
+sample memory ran on the commits named, and neither their RTL nor their
+settings have changed since. The interpolator ran on ``2451661`` with the
+floorplan settings that ``syn/config.mk`` now gives it. The runs used
+``syn/pnr.sh`` with four threads, two at a time, beside simulations, on an
+eight-core machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Size
      - Cells
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
      - Result
-     - Command and commit
+     - Commit
+     - Run time
    * - ``stream_out``
-     - no parameters
-     - 12,330 after synthesis, 21,159 after clock tree synthesis and hold
-       repair (5,323 hold buffers)
-     - failed setup, -0.233 ns at the slow corner after global routing
-       (hold +0.205 ns). Detailed routing was unfinished, with 8,763
-       violations after its first iteration, when the run was stopped
-     - ``make pnr UNIT=stream_out``, ``bba29df``
-   * - ``stream_out``, second run
-     - no parameters
-     - 12,819 after synthesis, 22,052 at the end (5,820 hold buffers),
-       387,354 um2
-     - passes. Every net routed, no DRC violation, setup +2.055 ns (slow)
-       and +5.126 ns (fast), hold +0.356 ns (slow) and +0.154 ns (fast).
-       Detailed routing went from 9,393 violations to none in five
-       iterations. The run took about 115 minutes
-     - ``NBF_PNR_CORES=2 make pnr UNIT=stream_out``, ``ad009fe``
-   * - ``regs``, first run
-     - NCH = 2
-     - 11,899 after synthesis, 18,941 after clock tree synthesis and hold
-       repair (2,298 hold buffers), 18,996 at the end, 366,739 um2
-     - failed setup, -0.425 ns slow and +1.679 ns fast at the end (-0.543 ns
-       after global routing, every failing endpoint a bit of ``prdata_o``),
-       hold +0.359 ns slow and +0.172 ns fast, no DRC violation, no
-       unrouted net. Detailed routing went from 14,269 violations after its
-       first iteration (mostly shorts and spacing on Metal2) to none after
-       the seventh. The run took 2 hours 42 minutes
-     - ``NBF_PNR_CORES=2 make pnr UNIT=regs``, ``b768dc6``
-   * - ``regs``, second run
-     - NCH = 2
-     - 18,695 after clock tree synthesis and hold repair (4,367 hold
-       buffers), 18,752 after global routing
-     - failed setup, -0.020 ns at the slow corner after global routing (TNS
-       -0.150 ns, 8 endpoints, all recovery checks of the reset), hold
-       +0.200 ns. We stopped the run at the start of detailed routing
-     - ``make pnr UNIT=regs``, ``5c6fde5``
+     - 22,136
+     - +1.830 / +2.817
+     - +0.393 / +0.157
+     - met
+     - ``29204d7``
+     - 42 min
    * - ``ingest``
-     - NCH = 2
-     - 2,190 after synthesis, 2,762 after clock tree synthesis and hold
-       repair (522 hold buffers) and at the end, 41,606 um2
-     - passed. Setup +2.941 ns slow and +5.170 ns fast, hold +0.392 ns slow
-       and +0.176 ns fast, no DRC violation after the fifth iteration of
-       detailed routing, no unrouted net. The run took 17 minutes
-     - ``make pnr UNIT=ingest``, ``c47dd3c``
-   * - ``line_ctrl``
-     - NCH = 2, NBEAM = 2
-     - 36,959 after synthesis
-     - no result. Setup -0.909 ns at the slow corner after detailed
-       placement, before clock tree synthesis and timing repair (33,440
-       cells). We stopped the run in clock tree synthesis after about
-       50 minutes, and its worst paths were not analysed
-     - ``make pnr UNIT=line_ctrl``, ``c47dd3c``
-   * - ``line_ctrl``, after the fetch pick was registered
-     - NCH = 2, NBEAM = 2
-     -
-     - no result. The run was started on ``66cb1fd`` and stopped in
-       synthesis, because a unit of this size could not finish in the
-       time that was left. After floorplan the unit's worst setup slack
-       is +0.19 ns at 24 levels (``tf_result_i`` to ``fetch_ptr_q``),
-       against +0.36 ns at 21 levels before the change
-     - ``syn/pnr.sh line_ctrl floorplan``, ``937c03d``
-   * - ``line_ctrl``, third run
-     - NCH = 2, NBEAM = 2
-     - 37,245 after synthesis
-     - stopped in detailed routing to start the fourth run. Setup -1.13 ns
-       after detailed placement (``swap_ptr_q`` through the swap test to the
-       descriptors ``pend_q``), -0.20 ns after clock tree synthesis
-       (``tf_result_i`` through the fetch pointer updates to
-       ``fetch_ptr_q``), and -0.291 ns after global routing and timing repair
-       (``period_i`` into ``cut_q``), with 933 failing endpoints before the
-       repair
-     - ``make pnr UNIT=line_ctrl``, ``810b5cd``
-   * - ``line_ctrl``, fourth run, with the swap test, the cut copies and the
-       fetch pointer changes
-     - NCH = 2, NBEAM = 2
-     - 41,915 after synthesis, 44,794 after global routing
-     - no result. Setup -0.70 ns after detailed placement, 0.00 ns after
-       clock tree synthesis, and -0.081 ns after global routing and timing
-       repair at one endpoint (``period_i`` through the trigger permission of
-       ``nbf_line_trigger`` into the queue entries), hold +0.201 ns. The run
-       was in the first iteration of detailed routing when the results were
-       written down
-     - ``make pnr UNIT=line_ctrl``, ``6f8810f``
-   * - ``line_ctrl``, floorplan only, before and after the registered trigger
-       permission and the shared read ports
-     - NCH = 2, NBEAM = 2
-     - 41,867 after synthesis on ``4c6dee1``, 42,177 with the skip qualifier
-       (``efa37d2``), 39,004 after the changes (``02cae76``), 674,088 um2
-       and 640,564 um2 of cells before and after
-     - floorplan with ideal wires, cells on the path with buffers. Worst
-       setup +1.461 ns at 31 cells (``tf_result_i`` to ``fetch_ptr_q``) on
-       ``4c6dee1``, +1.184 ns at 33 cells on ``efa37d2`` and +1.813 ns at 28
-       cells on the same path after. From ``period_i`` into the queue
-       entries +2.922 ns at 27 cells and +2.423 ns at 31 cells before, no
-       path after. The worst path from any input into the queue entries is
-       then +3.151 ns at 25 cells (``commit_i``), against +3.237 ns at 23
-       cells from ``enable_i`` and ``locked_i`` before. No layout run has
-       been made on the changes
-     - ``syn/pnr.sh line_ctrl floorplan``, ``4c6dee1``, ``efa37d2``,
-       ``02cae76``
+     - 2,728
+     - +1.306 / +2.805
+     - +0.447 / +0.178
+     - met
+     - ``29204d7``
+     - 12 min
    * - ``delay_gen``
-     - NCH = 2, NBEAM = 2
-     - 2,338 after synthesis, 3,262 at the end, 50,460 um2
-     - passes. Setup +1.430 ns slow and +2.468 ns fast, hold +0.386 ns slow
-       and +0.182 ns fast, no DRC violation, no unrouted net. The run took
-       65 minutes
-     - ``make pnr UNIT=delay_gen``, ``8743ff3``
+     - 3,225
+     - +1.346 / +2.439
+     - +0.419 / +0.176
+     - met
+     - ``29204d7``
+     - 6 min
+   * - ``sum``
+     - 7,870
+     - +1.238 / +2.799
+     - +0.392 / +0.168
+     - met
+     - ``29204d7``
+     - 13 min
    * - ``sample_mem``
-     - NCH = 2, NBEAM = 2, two ``RM_IHPSG13_2P_256x32_c2_bm_bist``
-     - 5,363 after synthesis, 9,003 at the end (2,634 timing repair
-       buffers), 340,376 um2 of which 192,533 um2 are the macros
-     - passes. Setup +0.757 ns slow and +4.283 ns fast, hold +0.303 ns slow
-       and +0.118 ns fast, no DRC violation, no unrouted net. The power
-       check finds every shape of ``VDD`` and ``VSS`` connected, with a
-       worst IR drop of 2.85 mV on ``VDD`` at the slow corner. The run took
-       2 hours 18 minutes on a machine loaded about twofold
-     - ``make pnr UNIT=sample_mem``, ``8743ff3``
-   * - ``table_fetch``, first run
-     - NCH = 16, NBEAM = 2, eight 1P macros
-     - 14,222 routed nets after timing repair
-     - failed global routing with congestion after 30 extra iterations.
-       Average use was 17 %, but Metal2 (2,522), Metal3 (1,085) and Metal4
-       (1,093) had overflowing edges, at most 3 tracks each, where
-       placement had packed the cells against the macro pins at the
-       platform's density of 0.65. The second run places at 0.40
-     - ``make pnr UNIT=table_fetch``, ``66cb1fd``
-   * - ``table_fetch``, second run
-     - NCH = 16, NBEAM = 2, eight 1P macros
-     - 8,728 after synthesis
-     - no result. Placement at a density of 0.40 reached a weighted
-       routing congestion of 1.77 and the run was stopped in global routing
-     - ``make pnr UNIT=table_fetch``, ``612f560``
+     - 9,019 and 2 macros
+     - +0.512 / +2.970
+     - +0.344 / +0.127
+     - met
+     - ``4251fdd``
+     - 17 min
    * - ``interp``
-     - NCH = 2, NBEAM = 2
-     - 36,178 after synthesis
-     - no result. Setup +0.275 ns and hold +0.201 ns at the slow corner after
-       global routing. Detailed routing had reached 60 % of its first
-       iteration with 13,341 violations after 31 minutes when the run was
-       stopped
-     - ``make pnr UNIT=interp``, ``8743ff3``
-   * - ``interp``, second run
-     - NCH = 2, NBEAM = 2
-     - 36,178 after synthesis, 31,485 after global routing
-     - no result. Setup +0.275 ns and hold +0.201 ns at the slow corner after
-       global routing, with no setup repair needed. Detailed routing ended
-       its first iteration with 30,524 violations after 30 minutes and
-       was in the second when the results were written down
-     - ``make pnr UNIT=interp``, ``810b5cd``
-   * - ``sum``
-     - NCH = 2, NBEAM = 2
-     - 6,025 after synthesis, 7,797 at the end, 127,150 um2
-     - passes. Setup +0.722 ns slow and +4.298 ns fast, hold +0.379 ns slow
-       and +0.162 ns fast, no DRC violation after the fifth iteration of
-       detailed routing, no unrouted net. The run took 72 minutes
-     - ``make pnr UNIT=sum``, ``810b5cd``
+     - 31,839
+     - +0.420 / +2.861
+     - +0.371 / +0.080
+     - met
+     - ``2451661``
+     - 168 min
+   * - ``regs``
+     - 21,118
+     - +0.651 / +2.368
+     - +0.368 / +0.139
+     - met
+     - ``801b1b7``
+     - 76 min
+   * - ``tx``
+     - 36,940
+     - +0.320 / +2.104
+     - +0.621 / +0.142
+     - met
+     - ``24a1a1f``
+     - 159 min
+   * - ``table_fetch``
+     - 16,392 and 8 macros
+     - +0.862 / +2.529
+     - -0.078 / -0.029
+     - missed (hold)
+     - ``24a1a1f``
+     - 60 min
 
-The first ``regs`` run failed on the APB read path. ``prdata_o`` was
-combinational from ``paddr_i`` through the address decode and the read mux,
-so the path had to fit between the two 3.5 ns port budgets. The worst bit
-(``paddr_i[2]`` to ``prdata_o[10]``) took 3.7 ns for a mux4, eight cell levels
-and the buffers of the address fanout. The read mux, ``mapped`` and
-``writable`` are now registered in every cycle, and the access phase returns
-the value registered in the cycle before it (the setup phase, when
-``paddr_i`` is already stable). A read therefore sees the registers one cycle
-earlier than before. The error log pop now also needs the valid bit of the
-registered entry, because a push in the setup phase of an empty log would
-otherwise be popped without being read. The top-level tests ``registers``,
-``regs_reset_access``, ``regs_irq_sources``, ``regs_log_counters``,
-``regs_shadow_timing``, ``regs_commit_fetch``, ``reset_first_cycle``,
-``reset_all_ports``, ``watchdog`` and ``random_errors`` pass on the change, as
-do ``make lint`` and ``make elab``.
+Detailed routing of the interpolator went from 23,050 violations after the
+initial route to 11,192 and 10,316 in the first two optimization iterations,
+616 in the third and none in the fifth, and that of the register file from
+15,133 to 7,482, 6,577, 343, 3 and none. The
+table fetch at a hold margin of 0.5 ns met setup (+0.862 ns slow, +2.529 ns
+fast) but missed hold at its macro inputs after routing, -0.078 ns at the
+slow corner and -0.029 ns at the fast one (``24a1a1f``, 16,392 cells and 8
+macros, 60 min), where global routing had estimated +0.500 ns. The worst
+path runs from ``bound1_row_data_q`` to ``A_DIN`` of a boundary macro, whose
+library hold time is 0.99 ns.
 
-In the second run the read path is no longer among the twelve worst paths of
-the clock group, whose worst path has +0.15 ns and ends at
-``coef_shadow_q`` (from the global routing result, timed again with its
-parasitics). The remaining failure is the recovery check of the reset at the
-coefficient outputs (``coef_o[7xx]``), 8 endpoints at -0.020 ns. The unit's ``rst_ni`` enters
-with the 3.5 ns input budget and reaches about 3,000 flops through a chain of
-16 buffers (``place*`` cells, mostly ``sg13g2_buf_1``) that placement built
-instead of a balanced tree, so the miss is in the reset buffering and not in
-the logic. In the first run the same check had 0.76 ns of slack. Both
-attempts of this unit are used. Its best figure is the -0.020 ns of the
-second run after global routing, and the best figure at the end of the flow is
-the -0.425 ns of the first run.
+Units not laid out
+~~~~~~~~~~~~~~~~~~
 
-Detailed routing is the slow part of every run here. The first iterations of
-the first ``regs`` run took about 21 minutes each on the shared machine. Global
-routing reports no overflow on any layer, and the violations of the first
-iterations were cleared by the detailed router itself.
-
-In the first run of the stream output, the failing path started at ``tok_i``
-(the line number of the token from the summation) and ended at the FIFO
-entries (``u_out_fifo.mem_q[*][*]``). It compared the token's line number with
-``cur_line_q``, decided ``fifo_push`` and decoded the write enable of the 32
-entries, 12 cell levels after the 3.5 ns input budget plus a buffer tree for
-the fanout. The token and beat inputs of ``nbf_stream_out`` are now
-registered before any use, so every decision is made one cycle later from
-registers. In the second run the worst setup path starts at ``cur_line_q``
-and goes through the same compare and decode with +1.50 ns after global
-routing. That run predates one later change to the unit, which counts only
-registered tokens that carry data or a record in ``busy_o`` (two gates on an
-output), and was not repeated.
-
-The power grid over the SRAM macros went through the ``sample_mem`` run.
-Placement of the grid gave 32 warnings that no Metal4 to Metal5 via fits
-where a stripe only grazes the end of a ``VDD!`` rail (0.07 um of overlap),
-and the flow's power check afterwards found every shape of ``VDD`` and
-``VSS`` connected.
-
-Layout with the reset retiming flop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Commit ``92a1c88`` gives every unit a retiming flop for its reset
-(``nbf_rst_retime``) and moves the unit's ``rst_ni`` budget to 7.0 ns (see
-Constraints at unit level). Commits ``989685f`` and ``ea00ed3`` change the
-floorplans of the interpolator and the table fetch and nothing else, and
-``716e302`` only documentation, so the runs on all four commits have the same
-RTL and constraints. The runs below used ``syn/pnr.sh`` with ``NBF_PNR_CORES=2``, at
-most three at once, on the shared machine, whose load average stood between
-18 and 34 on its eight cores during these runs, so every step took two to
-three times as long as in the runs above. Line control, the register file and
-the stream output were not run, because their RTL is changing on another
-branch, and the sample memory had no free slot before the results were
-written down.
-
-.. code-block:: text
-
-   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
-   ingest          2848      0      42520      2.303      2.804     0.426     0.178     0        0  met    92a1c88
-   delay_gen       3271      0      51184      1.693      2.581     0.423     0.176     0        0  met    92a1c88
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Result
-     - Command and commit
-   * - ``ingest``
-     - 2,848 at the end, 42,520 um2
-     - passes. Setup +2.303 ns slow and +2.804 ns fast, hold +0.426 ns slow
-       and +0.178 ns fast, no DRC violation, no unrouted net. The worst
-       setup check is now the recovery of the retiming flop from ``rst_ni``
-       with its 7.0 ns budget (+2.30 ns slow). The worst path through logic
-       has +2.96 ns at the slow corner. About 50 minutes
-     - ``syn/pnr.sh ingest``, ``92a1c88``
-   * - ``delay_gen``
-     - 3,271 at the end, 51,184 um2
-     - passes. Setup +1.693 ns slow and +2.581 ns fast, hold +0.423 ns slow
-       and +0.176 ns fast, no DRC violation, no unrouted net. About 50
-       minutes
-     - ``syn/pnr.sh delay_gen``, ``92a1c88``
-   * - ``sum``
-     - 7,863 after global routing
-     - no result. Setup +0.751 ns and hold +0.201 ns at the slow corner
-       after global routing, no overflow. Detailed routing ended its first
-       iteration with 3,685 violations and was stopped in the second. The
-       unit was run again to the end on the release RTL (below)
-     - ``syn/pnr.sh sum``, ``716e302``
-   * - ``interp``, third run, pins at four tracks
-     - 34,984 after synthesis, 30,806 after clock tree synthesis, 30,919
-       after global routing
-     - no result. Setup -0.009 ns (TNS -0.015 ns) and hold +0.201 ns at
-       the slow corner after global routing, no overflow. The run was
-       stopped at the start of the first iteration of detailed routing,
-       after 2 hours 9 minutes
-     - ``syn/pnr.sh interp``, ``ea00ed3``
-   * - ``table_fetch``, third run, macros in rows at the top and bottom edge
-     - 8,728 after synthesis, 13,684 after clock tree synthesis (2,070 hold
-       buffers), 13,832 after global routing
-     - no result. Global routing routed every net with no overflow (both
-       earlier runs failed there). Setup -0.205 ns (TNS -0.238 ns) and hold
-       +0.200 ns at the slow corner after global routing. The run was
-       stopped in the first iteration of detailed routing (3,796 violations
-       at 90 % of it), after 1 hour 39 minutes
-     - ``syn/pnr.sh table_fetch``, ``716e302``
-
-Interpolator
-^^^^^^^^^^^^
-
-Size. Of the 34,984 cells after synthesis (36,178 in the earlier runs),
-10,831 are buffers that abc inserts and the flow removes at placement, so the
-unit places 29,022 cells, of which 983 are tie cells (the reset pin of every
-flop without reset, because the library's flops all have one) and about 1,500
-port buffers. Clock tree synthesis and hold repair (1,593 hold buffers) bring
-it to 30,806. The logic is the two engines, and in a generic mapping (Yosys
-``synth -noabc``, then abc to simple gates) one engine is 9,276 gates, most of
-them the five multipliers of 14 x 14 bits (four taps and the apodization):
-3,810 NAND, 2,169 XOR and 1,490 AND gates. The coefficient select of an engine
-maps to fewer than 800 multiplexers. Written as a select of one of 16 rows of 56
-bits it gave 9,200 gates, the same size, so the 896-bit bus and its 16:1
-selects are not what makes the unit big, and the RTL stays as it was. The
-multipliers also set the critical path, about 9.4 ns at the slow corner from
-``coef_q`` to ``product_q``.
-
-Pins. The unit has 1,606 ports, 896 of them the coefficient bank, on a die of
-1,095 um at ``CORE_UTILIZATION`` 40. At the default spacing of two tracks the
-pin placer had 4,874 slots and put the pins next to the engines: 446
-coefficient pins in 450 um of the left edge and 450 in 400 um of the top edge,
-104 to 119 pins per 100 um, which is every slot, each with an input buffer.
-The die edge as a whole holds the pins, but this corner of the die took 1,792
-coefficient wires at full pin density. The third run places the pins at four
-tracks (``PLACE_PINS_ARGS`` in ``syn/config.mk``, 2,440 slots), and the
-coefficient pins then cover the whole top and left edges at 52 to 60 pins per
-100 um. The die size did not change.
-
-Routing. Global routing of the third run has no overflow, but it puts the
-wires on the two lowest layers: 24.8 % of Metal2 and 23.3 % of Metal3 are
-used against 2.2 % of Metal4 and 2.1 % of Metal5, and Metal2 is also where
-every cell pin is reached. Where the violations of the earlier runs sat is not
-recorded: both were stopped before the detailed router wrote its first DRC
-report (after its fifth iteration). Setup after global routing is -0.009 ns at
-the slow corner (TNS -0.015 ns) on the multiplier path above, which carries a
-0.78 ns hold delay cell on the output of ``coef_q``. The earlier runs had
-+0.275 ns there.
-
-Table fetch
-^^^^^^^^^^^
-
-Both macro types have every signal pin on their lower edge, on Metal2 (110
-pins on the 1024 x 16, 346 on the 256 x 64, at 2.3 um average spacing), and
-their supply rails are vertical Metal4, so the macros can be mirrored but not
-turned without losing the crossing with the Metal5 stripes of
-``syn/pdn.tcl``. The unit has 2,251 tie cells for 8,728 cells after synthesis:
-the byte mask and BIST inputs of the macros (about 200 per boundary memory and
-60 per code memory) and the reset pins of the flops without reset. With the
-automatic macro placement, those pins and their ties sat inside the core and
-global routing overflowed next to them (first run) or did not converge
-(second run, weighted congestion 1.77 in placement at a density of 0.40).
-
-``syn/tf_macros.tcl`` now places the macros in one row along the top edge
-(``R0``, pins down) and one along the bottom edge (``MX``, pins up): boundary,
-code, code, boundary, with 52 um channels between neighbours, on a die of
-2,250 x 950 um and a core 900 um high, so the band between the code memories
-is 219 um high and the band between the boundary memories 662 um. The I/O
-pins are on the left and right edges between the rows. The placement density
-stays 0.40. Placement's routability mode ended at a weighted congestion of
-1.16 (target not reached), and global routing then routed every net with no
-overflow on any layer (12.2 % of Metal2, 18.7 % of Metal3, 0.5 % of Metal4,
-2.6 % of Metal5), where both earlier runs had failed.
-
-The new floorplan costs setup on the input ports: -0.205 ns at the slow corner
-after global routing (TNS -0.238 ns), from ``start_i`` through the start
-decode of the reader into ``u_reader.issued_q`` (14 cell levels after the
-3.5 ns input budget, with a chain of buffers). The pins sit on the left and
-right edges of a die that is now 2,250 um wide, so a port can be more than
-1,000 um from the logic it feeds. After clock tree synthesis the unit had
-+0.002 ns.
-
-Layout on the release RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every unit but the interpolator and the table fetch ran again on commit
-``a4011f8``, whose RTL is the release's (the units' files have not changed
-since). The interpolator and the table fetch had had three runs each, the
-last on their release files (only the package has changed since, in the line
-flags and the counter count), and were not run again. Their misses are
-listed above. Five ran side by side from the start with two cores each, and the
-ingest and the delay generator joined an hour later, beside the two
-syntheses of the whole block. ``make pnr-report`` on the work folders gives:
-
-.. code-block:: text
-
-   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
-   stream_out     22256      0     389632      1.895      2.816     0.356     0.140     0        0  met    a4011f8
-   ingest          2848      0      42520      2.303      2.804     0.426     0.178     0        0  met    a4011f8
-   delay_gen       3271      0      51184      1.693      2.581     0.423     0.176     0        0  met    a4011f8
-   sum             7874      0     128207      1.605      2.771     0.382     0.168     0        0  met    a4011f8
-   sample_mem      9132      2     345409      0.990      2.917     0.416     0.123     0        0  met    a4011f8
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Result
-     - Run time
-   * - ``stream_out``
-     - 12,992 after synthesis, 22,256 at the end
-     - passes. Detailed routing went from 9,538 violations to none in eight
-       iterations
-     - 91 min
-   * - ``ingest``, ``delay_gen``
-     - 2,848 and 3,271 at the end
-     - pass, with the same figures as on ``92a1c88``. Their files had not
-       changed, but the package had (the line flag ``TX_SKIPPED`` and one
-       more counter), so they ran again
-     - 20 min each
-   * - ``sum``
-     - 6,103 after synthesis, 7,874 at the end
-     - passes. 3,861 violations after the first iteration of detailed
-       routing, none after the ninth
-     - 68 min
-   * - ``sample_mem``
-     - 5,139 after synthesis, 9,132 at the end
-     - passes. The power check finds every shape of ``VDD`` and ``VSS``
-       connected, with a worst IR drop of 3.50 mV on ``VDD`` and 2.94 mV on
-       ``VSS``
-     - 66 min
-   * - ``regs``, third run
-     - 11,994 after synthesis, 18,792 after clock tree synthesis and hold
-       repair, 18,808 after global routing
-     - no result. Setup +0.035 ns after clock tree synthesis and -0.011 ns
-       after global routing (slow corner), on the APB write decode from
-       ``paddr_i`` into ``log_mem_q`` of the error log, 17 cell levels after
-       the 3.5 ns input budget, whose endpoint also carries a 0.62 ns hold
-       delay cell for a short path from another port. Hold +0.201 ns. The
-       reset recovery behind the retiming flop has +1.58 ns. Detailed
-       routing went from 13,222 violations to 57 in five iterations and
-       stayed at 57 through the 20 stubborn-tile iterations that followed, where it
-       was when this was written. Registering the write decode in the setup
-       phase, as the read path already is, would take ``paddr_i`` off these
-       paths
-     - more than 2 hours
-   * - ``line_ctrl``, fifth run
-     - 38,594 after synthesis, 42,291 after clock tree synthesis and hold
-       repair, 42,422 after global routing
-     - no result. Setup -0.209 ns after placement (``commit_i`` into the
-       queue entries), +0.012 ns after clock tree synthesis and timing repair,
-       and -0.014 ns (TNS -0.02 ns) after global routing, from ``period_i``
-       into the registered swap tests ``swap_ready_q``, which compare every
-       entry's ``w0`` with ``period_i`` minus a constant. Hold +0.195 ns.
-       Detailed routing had 47,842 violations after its first iteration
-       when this was written. Comparing with one register made from the
-       period in phase 0 would take the input off that path
-     - more than 2 hours
-
-
-Layout after the timing fixes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The register file and line control now have the fixes named above. The
-register file decodes the APB address into registers in the setup phase, so
-the access phase writes from flops (commit ``86772a8``), and every queue entry
-of line control compares its ``w0`` with ``swap_w0_q``, a register loaded the
-cycle before from the period (commit ``7082c3c``). Neither has been laid out
-since. The table fetch reader takes ``start_i`` and ``stop_i`` only as the
-select between two sets of counts made without them (commit ``13abafe``, the
-same logic as before by a Yosys equivalence check). The table fetch and the
-interpolator ran side by side with four threads each,
-beside simulations that kept the machine loaded about threefold.
-
-.. code-block:: text
-
-   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
-   table_fetch    13941      8     915073      0.716      2.837    -0.207    -0.141     0        0  FAIL   13abafe
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Result
-     - Run time
-   * - ``table_fetch``, fourth run
-     - fails on hold. Global routing had no overflow and 0.00 ns of setup
-       slack (an output path into ``remaining_o``, after the start path was
-       fixed), detailed routing went from 7,252 violations to none in five
-       iterations, and the antenna repair routed again to none. At the end
-       122 endpoints miss hold, the data and address inputs of the SRAM
-       macros (worst -0.207 ns at ``A_DIN`` of a boundary macro, library hold
-       time 0.98 ns, data arriving 1.97 ns after the clock edge against 2.18
-       ns required). Hold is repaired with a margin of 0.2 ns up to global
-       routing (79 endpoints, 78 buffers there) and not after detailed
-       routing. A larger hold margin for this unit or a hold repair after
-       detailed routing is the next step
-     - 2 h 37 min
-   * - ``interp``, fourth run
-     - stopped. +0.050 ns of setup after global routing (the -0.009 ns of
-       the third run is gone), but the first iteration of detailed routing
-       was at 20 % after 45 minutes, so it could not have finished in the
-       time available and was stopped. It counts as no attempt
-     - stopped after 2 h
-
-Layout with port drive and load
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every unit below ran with the drive and load of the constraints table, and
-with the unit budgets chosen from the configuration rather than from the
-design name. The ingest, the table fetch and line control had RTL changes of
-their own (the lock start, the good verdict of the table fetch, the fetch
-pick and the cancel of a given-up table), and every unit has the reset
-retiming flop that samples the synchronized reset on the clock. The table
-fetch and the first ingest run are on ``aecdd3e``, before that reset change.
-Two or three layouts ran side by side with four threads each, beside the simulations
-of the test suite.
-
-.. code-block:: text
-
-   unit           cells macros   area um2 setup slow setup fast hold slow hold fast   DRC unrouted  result commit
-   ingest          2731      0      41249      1.487      2.799     0.401     0.185     0        0  met    aecdd3e
-   table_fetch    16741      8     958996     -0.301      2.512     0.354     0.065     0        0  FAIL   aecdd3e
-   ingest          2728      0      41125      1.306      2.805     0.447     0.178     0        0  met    29204d7
-   delay_gen       3225      0      50317      1.346      2.439     0.419     0.176     0        0  met    29204d7
-   sum             7870      0     128186      1.238      2.799     0.392     0.168     0        0  met    29204d7
-   stream_out     22136      0     387879      1.830      2.817     0.393     0.157     0        0  met    29204d7
-   sample_mem      9019      2     339870      0.512      2.970     0.344     0.127     0        0  met    4251fdd
-   tx             37322      0     672063     -0.111      2.007     0.556     0.123     0        0  FAIL   4251fdd
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Result
-     - Run time
-   * - ``table_fetch``, fifth run, hold margin 0.5 ns
-     - fails on setup. The larger margin cleared hold at the macro inputs
-       (+0.354 ns slow, +0.065 ns fast), but hold repair put 882 buffers in,
-       three of them (2.1 ns) on the path from ``start_i`` through the
-       reader's start select into ``m_axi_araddr_o``, which also has to meet
-       setup after the 3.5 ns input budget. That path ends at -0.301 ns at
-       the slow corner (TNS -2.77 ns), and a 1.54 ns transition on the
-       select net, a drive-2 NAND into eight loads, adds about 1 ns. The
-       margin applies to every endpoint of the unit, and the flow has no
-       margin for the macro pins alone. This is the second counted attempt
-       since the hold failure of the fourth run, so the unit is listed as
-       missed
-     - 35 min
-   * - ``stream_out``, ``ingest``, ``delay_gen``, ``sum``, ``sample_mem``
-     - pass. Setup slack at the slow corner is 0.07 to 1.0 ns lower than on
-       ``a4011f8`` (the ingest +1.306 ns against +2.303 ns, the sample memory
-       +0.512 ns against +0.990 ns). The port drive and load and the reset
-       retiming flop both changed in between, and the runs do not separate
-       the two
-     - 42, 12, 6, 13 and 17 min
-   * - ``tx``, second run
-     - fails on setup, the first transmit run to reach the end of the flow.
-       37,322 cells, detailed routing from 26,709 violations to none in eight
-       iterations, no unrouted net. Setup -0.111 ns at the slow corner (TNS
-       -0.13 ns) from ``paddr_i`` into the register file's read data
-       register, after -0.03 ns after global routing into its error log
-       memory, both through the APB address decode after the 3.5 ns input
-       budget. Hold +0.556 ns slow and +0.123 ns fast. The reset recovery
-       paths of the first run pass with +5.3 ns
-     - 56 min
-   * - ``line_ctrl``, sixth run
-     - stopped. -0.78 ns of setup at the slow corner after global routing
-       (TNS -44.86 ns), from ``tf_result_i`` through the tag match of the
-       fetch result and the fetch pick, which is now worked out for the state
-       after the tick, into ``fetch_ptr_q``, about 25 cell levels after the
-       3.5 ns input budget. Detailed routing had 48,898 violations after its
-       first iteration, as many as the fifth run, and the run was stopped in
-       the second. Registering the result at the entry of line control would
-       take the input off the path
-     - stopped after 1 h 10 min
+Line control and the seven processor units have not been laid out on the RTL
+of main, and ``make pnr`` fails for them until they are. No run of line
+control has finished detailed routing. Its fetch cycle is now worked out with
+and without a fetch result and the result's tag match only selects
+(``3adca65``). At floorplan, after fanout repair, the path from
+``tf_result_i`` into ``fetch_ptr_q`` has +4.58 ns, against +1.05 ns before,
+and the worst path of the unit runs from ``period_i`` into ``cut_q``
+(+1.99 ns). The processor units have been run to floorplan only (see below).
 
 Processor units at floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,7 +690,7 @@ macros in the two rows of ``syn/corr_macros.tcl``, and its cells fill about
 Gate-level check
 ----------------
 
-``make gls`` checks the netlist of ``make synth NBF_NCH=16 NBF_NBEAM=2`` in
+``make gls`` checks the netlist of ``make synth-rx NBF_NCH=16 NBF_NBEAM=2`` in
 two ways. It reads the joined netlist that ``syn/synth.sh`` writes to
 ``build/syn/results/ihp-sg13g2/nbf_16x2/joined/nbf_top_joined.v``, which is
 the top with the netlists of the interpolation engine, delay lane and lane

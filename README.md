@@ -56,9 +56,10 @@ the plan and the accuracy study are in `doc/`.
 
 The receive beamformer is feature complete, and every target has been
 measured with the make target named in the results below. It is not released,
-because not every unit passes `make pnr` on the RTL as it stands (see Layout
+because `make pnr` does not pass yet: the table fetch misses hold at its macro
+inputs and line control has not been laid out on its current RTL (see Layout
 in the known issues). The product-size synthesis met 96 MHz and the
-gate-level check passed on commit `a4011f8`, and neither has run since four
+gate-level check passed on commit `a4011f8`, and neither has run since several
 units changed for layout timing (see Measured results). No known
 issue is a hang or a line whose data is wrong without a flag. The one listed
 way to lose end-of-line beats with no gap in the line numbers is a stream
@@ -211,8 +212,18 @@ processor (`make test-flow-pair`).
 Verilator 5, slang, Yosys, SymbiYosys, eqy and Python 3.11 come with the
 machine image and are checked, not installed. The targets outside CI are
 `make accuracy`, `make delays`, `make flow-accuracy`, `make soak`,
-`make synth`, `make synth-tx`, `make synth-flow`, `make pnr UNIT=<unit>` with
-`make pnr-report` (the transmit beamformer is the unit `tx`), and `make gls`.
+`make synth`, `make pnr`, `make pnr-report` and `make gls`.
+
+`make synth` synthesizes and times each block at its full size
+(`make synth-rx`, `make synth-tx` and `make synth-flow`, 64 channels and
+elements and 4 beams) and fails when setup misses at the slow corner. Every
+block is past the 40,000 cells that a whole layout may have, so `make pnr`
+lays out the receive beamformer and the I/Q and color-flow processor unit by
+unit, each unit at its smallest size, and the transmit beamformer whole at 16
+elements (the unit `tx`), all from `syn/config.mk` and `syn/constraint.sdc`.
+It runs two units at once by default (`PNR_JOBS`), and its summary fails the
+target when any unit misses. `make pnr UNIT="<unit> ..."` lays out the units
+named. The units and their sizes are listed in `doc/synthesis.rst`.
 
 ## Measured results
 
@@ -244,9 +255,10 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,136 cells, every net routed, no DRC violation, setup +1.830 ns (slow) and +2.817 ns (fast), hold +0.393 ns (slow) and +0.157 ns (fast) at 96 MHz, on commit `29204d7` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,728 cells, every net routed, no DRC violation, setup +1.306 ns (slow) and +2.805 ns (fast), hold +0.447 ns (slow) and +0.178 ns (fast), on commit `29204d7` | `make pnr UNIT=ingest` |
-| Layout, table fetch (16 channels, 2 beams, 8 macros) | missed after two attempts, see Layout in the known issues. Best figure, the second attempt: 16,741 cells, every net routed, no DRC violation, setup -0.301 ns (slow, TNS -2.77 ns) and +2.512 ns (fast), hold +0.354 ns (slow) and +0.065 ns (fast), on commit `aecdd3e`, before the reset change of `905bfbc` | `make pnr UNIT=table_fetch` |
-| Layout, line control (2 channels, 2 beams) | missed, see Layout in the known issues. -0.78 ns of setup (slow) after global routing, 48,898 violations after the first iteration of detailed routing, where the run was stopped, on commit `4251fdd` | `make pnr UNIT=line_ctrl` |
-| Layout, register file (2 channels) | missed, see Layout in the known issues. Best at the end of the flow: 18,996 cells, every net routed, no DRC violation, setup -0.425 ns (slow) and +1.679 ns (fast), hold +0.359 ns and +0.172 ns, on commit `b768dc6`, before the APB read path was registered and without the port drive and load. On the release RTL (`a4011f8`): -0.011 ns after global routing | `make pnr UNIT=regs` |
+| Layout, table fetch (16 channels, 2 beams, 8 macros) | missed, see Layout in the known issues. Latest run: 16,392 cells, every net routed, no DRC violation, setup +0.862 ns (slow) and +2.529 ns (fast), hold -0.078 ns (slow) and -0.029 ns (fast) at the macro inputs, on commit `24a1a1f` | `make pnr UNIT=table_fetch` |
+| Layout, line control (2 channels, 2 beams) | not laid out on the current RTL, see Layout in the known issues | `make pnr UNIT=line_ctrl` |
+| Layout, register file (2 channels) | 21,118 cells, every net routed, no DRC violation, setup +0.651 ns (slow) and +2.368 ns (fast), hold +0.368 ns (slow) and +0.139 ns (fast), on commit `801b1b7` | `make pnr UNIT=regs` |
+| Layout, interpolator (2 channels, 2 beams) | 31,839 cells, every net routed, no DRC violation, setup +0.420 ns (slow) and +2.861 ns (fast), hold +0.371 ns (slow) and +0.080 ns (fast), on commit `2451661` with the floorplan settings of main | `make pnr UNIT=interp` |
 | Layout, delay generator (2 channels, 2 beams) | 3,225 cells, every net routed, no DRC violation, setup +1.346 ns (slow) and +2.439 ns (fast), hold +0.419 ns (slow) and +0.176 ns (fast), on commit `29204d7` | `make pnr UNIT=delay_gen` |
 | Layout, summation (2 channels, 2 beams) | 7,870 cells, every net routed, no DRC violation, setup +1.238 ns (slow) and +2.799 ns (fast), hold +0.392 ns (slow) and +0.168 ns (fast), on commit `29204d7` | `make pnr UNIT=sum` |
 | Layout, sample memory (2 channels, 2 beams, two 2P macros) | 9,019 cells, every net routed, no DRC violation, setup +0.512 ns (slow) and +2.970 ns (fast), hold +0.344 ns (slow) and +0.127 ns (fast), on commit `4251fdd`. The power check was not read for this run | `make pnr UNIT=sample_mem` |
@@ -277,7 +289,8 @@ port drive and load of `syn/constraint.sdc`.
 | Formal proofs | `tx_channel` unbounded (interlock, no drive before `FireLatency + delay`, only the clamp after an abort), `tx_counters` unbounded (the eleven counters and the lost count of the error log step by one with their events, saturate and never wrap, `COUNTER_SAT` only on the step to the top), `tx_seq` unbounded by k-induction for any effective frame settings (one record per slot in order, fire only with a good head entry of the slot's own event and never into a clamping array, one trigger per slot with the receive flag, progress), `tx_fetch` unbounded at 2 elements (fetch order, one burst, beat accounting, two entries, ready head), all pass (`tx_seq` 285 s and `tx_fetch` 64 s on a loaded machine) | `make formal` |
 | Frame number wrap at the shortest interval | `frame_wrap` at 16 elements: 65,540 slots of 256 cycles through the 16-bit wrap of the frame number, records and descriptor addresses checked on both sides of it, passes (686 s and 794 s of CPU time in two runs) | `make soak` |
 | Mutants, all 30 rows | 30 killed, t11, t12 and t31 by the later tests `regs_counter_clear`, `regs_ctrl_strobes` and `regs_access`. t06, t07, t15 and t23 left the table when the fetch and sequencer were reworked and their lines were gone, and a second draw (seed `ise`) added t31 to t34 | `make mutants` |
-| Synthesis, 64 elements | 52,775 cells after fanout repair, 1.05 mm2, setup slack +2.425 ns at the slow corner at 96 MHz, 0 failing endpoints, 686 s for synthesis, on commit `8cc799b`, whose transmit RTL is the one on main. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
+| Synthesis, 64 elements | 51,569 cells after fanout repair, 1.05 mm2, setup slack +2.109 ns at the slow corner at 96 MHz, 0 failing endpoints, 963 s for synthesis, on commit `24a1a1f`. Hold is -0.127 ns at the fast corner before clock tree synthesis | `make synth-tx` |
+| Layout, whole block at 16 elements | 36,940 cells, every net routed, no DRC violation, setup +0.320 ns (slow) and +2.104 ns (fast), hold +0.621 ns (slow) and +0.142 ns (fast), on commit `24a1a1f` | `make pnr UNIT=tx` |
 | Gate-level check of the 16-element netlist | reset from X in Icarus: every output known and every pulser and trigger output low at all 215 checks, `pready_o` and `m_axi_rready_o` high from the third edge after the release, ID reads 0x4E42_5458. `normal_frame` seed 2 on the netlist in Verilator: 4,285 cycles, 68,432 element checks (2,594 driven), no mismatch. Netlist of commit `d0f0323` (31,476 cells, setup +1.795 ns at the slow corner), 2 min 19 s for the transmit part | `make gls` |
 
 ### I/Q and color-flow processor
@@ -292,7 +305,7 @@ port drive and load of `syn/constraint.sdc`.
 | Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
 | Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 13 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure, a reset of the processor alone and of the receive block alone inside a line with `rst_ni` falling between clock edges, and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives (except across the processor's own reset, where the model alone checks), every output beat matches the model, and no output of either block that the other or an APB master samples changes between clock edges, with `rst_ni` asserted in mid-period in the reset runs. No reset-domain check was run | `make test-flow-pair` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (f01, f20), 2 waived with reasons (f05, f18) | `make mutants` |
-| Synthesis, 4 beams | 209,653 cells after fanout repair, 3.30 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.114 ns at the slow corner at 96 MHz with the block-top budgets and the port drive and load, 0 failing endpoints, worst paths from the decimator's tail flag into its accumulators at 40 cell levels, 524 s for synthesis, on commit `4558513`, whose processor RTL is that of main before the reset change (the retiming flops and the gated `m_axis_tvalid_o` and `irq_o` of commit `905bfbc`). Hold is -0.462 ns at the fast corner before clock tree synthesis | `make synth-flow` |
+| Synthesis, 4 beams | 215,981 cells after fanout repair, 3.37 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.504 ns at the slow corner at 96 MHz, 0 failing endpoints, worst paths from the decimator's tail flag into its accumulators at 35 cell levels, 1,276 s for synthesis, on commit `24a1a1f`. Hold is -0.462 ns at the fast corner before clock tree synthesis | `make synth-flow` |
 
 The figures of the CI targets are from `.ci/run` on commit `712e665`, and the
 accuracy figures from `make flow-accuracy` on commit `6924700`.
@@ -303,7 +316,7 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout | With the port drive and load of `syn/constraint.sdc`, five units pass `make pnr` to the end of the flow on main's RTL: the stream output, the ingest, the delay generator and the summation on `29204d7`, and the sample memory on `4251fdd`. The table fetch missed after two counted attempts. The first (`13abafe`) missed hold by -0.207 ns at 122 data and address inputs of its SRAM macros, whose library hold time is 0.98 ns, because the clock reaches the macros later after detailed routing and nothing repairs hold after it. The second (`aecdd3e`, before the reset change) raised the unit's hold margin to 0.5 ns, which cleared the macro pins but put three delay cells (2.1 ns) on the path from `start_i` through the reader's start select into `m_axi_araddr_o`, which ended at -0.301 ns of setup at the slow corner. A hold margin for the macro pins alone, which the flow does not offer, or a register between the start select and the address would be the next step. Line control missed too. Its run on `4251fdd` had -0.78 ns of setup slack at the slow corner after global routing (TNS -44.86 ns), from the fetch result input `tf_result_i` through the result's tag match and the fetch pick into `fetch_ptr_q`, about 25 cell levels after the 3.5 ns input budget, and detailed routing had 48,898 violations after its first iteration, where the run was stopped. Its fifth run (before the fetch pick was worked out for the state after the tick, and without the port drive and load) had reached -0.014 ns after global routing and 47,842 violations after the first iteration, its best figure, and no run of line control has finished detailed routing. Registering the fetch result at the entry of line control would take the input off that path and move every result one cycle later, which the table deadline can spare, because the good verdict now comes one cycle before the 6-cycle rule needs it. The register file and the interpolator were not laid out again. The register file's last figures are -0.011 ns after global routing on the release RTL and -0.425 ns at the end of the flow on `b768dc6`, both before its write decode was registered and without the port drive and load, and no run of the interpolator has finished detailed routing. The figures and causes are in `doc/synthesis.rst`. |
+| Layout | `make pnr` fails for the receive beamformer. Seven of its nine units pass to the end of the flow (see Measured results and `doc/synthesis.rst`). The table fetch misses hold at the data inputs of its SRAM macros: on `24a1a1f`, with a hold margin of 0.5 ns and 0.3 ns of setup kept in repair, global routing estimated +0.500 ns of hold, and after detailed routing the worst macro input had -0.078 ns at the slow corner (-0.029 ns fast), because the clock reaches the macros later than estimated and nothing repairs hold after routing. Setup passes (+0.862 ns). A run with a margin of 0.7 ns was started on `a3ab7b9`, and its result is not in this table. Line control has not been laid out since its fetch cycle was worked out with and without a fetch result (`3adca65`), and no run of it has finished detailed routing. At floorplan the path from `tf_result_i` into `fetch_ptr_q`, which missed by -0.78 ns after global routing in its last run, now has +4.58 ns, and the worst path of the unit +1.99 ns. |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Buffer writes before activation | The good verdict of the table fetch does not wait for the buffer writes. The last row write lands in the cycle before the earliest activation that line control can give, with no cycle to spare. The assertions `GoodWritesEnd` and `NoActivateWhileWriting` check it in every test, but no proof covers it (`fetch_tags` replaces the buffers by a stub), and a shorter path from result to activation in line control would break it. |
 | Port latency figures | The latencies that the specification gives from a compute period to its data beat at the port (20 cycles, 19 at 16 x 2) and to an end-of-line beat (21 and 20) were measured with a monitor outside the testbench on the RTL before the fixes of the lock start, the table deadline, the fetch pick and the reset, and no test checks them. |
@@ -330,7 +343,6 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout | The whole block at 16 elements (`make pnr UNIT=tx`) reached the end of the flow for the first time on commit `4251fdd`, with the port drive and load: 37,322 cells, every net routed, no DRC violation, hold +0.556 ns (slow) and +0.123 ns (fast), but setup -0.111 ns at the slow corner (TNS -0.13 ns, +2.007 ns fast), so it misses. The worst paths run from `paddr_i` after the 3.5 ns input budget into the register file, to its read data register and, after global routing (-0.03 ns), to the error log memory. Decoding the APB address into registers in the setup phase, as the receive register file does, would take the input off these paths. The earlier run on `7869185` had -0.36 ns after global routing on the reset recovery paths and was stopped in detailed routing. `make synth-tx` has not been run on the current RTL, and its row is from commit `8cc799b`, without the port drive and load. |
 | Proof scope | `tx_seq` and `tx_fetch` are unbounded proofs by k-induction for any effective frame settings, but the sequencer's harness assumes what the format check guarantees (an interval above `FireLatency + T0_OFFSET` and a span above `FireLatency` within the interval), and `tx_fetch` runs at 2 elements with the descriptor checker replaced by a free outcome and frames at base 0 and stride 256. |
 | Frame number wrap | `frame_wrap` takes the frame number through its 16-bit wrap (65,540 slots of 256 cycles, 16.8 million cycles, 16 elements) in `make soak` only. Two runs on a loaded machine took 686 s and 794 s of CPU time (15 to 18 minutes), so `make test-tx` never reaches the wrap. |
 | Counter saturation | The counters saturating at 0xFFFFFFFF and `COUNTER_SAT` are shown by the `tx_counters` proof only, because no simulation reaches the top. `counter_saturation` checks the counts below it. |
@@ -344,7 +356,7 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout, coverage, proofs and gate-level check | The block has not been through `make pnr`, `make coverage`, `make formal` or `make gls`. Its invariants are concurrent assertions in the RTL, run in every test: the credit rule (`PushWasOwed`, `CreditsCoverFifo`, `OweBounded`), the hazard rule (`NoReadInFlight`, `NoPortCollision`, `StartOnEmptyPipeline`), no overflow of the output FIFO or the I/Q delay (`NoFifoOverflow`, `NoQueueOverflow`) the fixed unit latencies, and at the top that no output line leaves without its processed input line or packet, none is lost by the time the block is idle and no more are in flight than the output FIFO can hold (`NoLineWithoutInput`, `NoLineLostAtIdle`, `LinesInFlightBounded`). The order of the output lines is checked by the scoreboard, not by an assertion. |
+| Layout, coverage, proofs and gate-level check | None of the seven layout units has been laid out, so `make pnr` fails for the block. They ran to floorplan only, with the figures in `doc/synthesis.rst`. The block has not been through `make coverage`, `make formal` or `make gls`. Its invariants are concurrent assertions in the RTL, run in every test: the credit rule (`PushWasOwed`, `CreditsCoverFifo`, `OweBounded`), the hazard rule (`NoReadInFlight`, `NoPortCollision`, `StartOnEmptyPipeline`), no overflow of the output FIFO or the I/Q delay (`NoFifoOverflow`, `NoQueueOverflow`) the fixed unit latencies, and at the top that no output line leaves without its processed input line or packet, none is lost by the time the block is idle and no more are in flight than the output FIFO can hold (`NoLineWithoutInput`, `NoLineLostAtIdle`, `LinesInFlightBounded`). The order of the output lines is checked by the scoreboard, not by an assertion. |
 | Input hold with lines faster than the receive beamformer's | At four beams and D = 2, short I/Q lines sent at one beat per cycle right behind a flow line (`f4_order` seed 41) are held 2,204 cycles in all, against 1,580 for an ideal 8-beat input FIFO taking one beat every 2 cycles, because the beats owed for the 36-cycle I/Q delay and the line tails fill the credit count. With the receive beamformer's timing (`throughput`) and at 1 or 2 beams the input is held exactly as the ideal FIFO is. The specification does not state a bound for this case. |
 | I/Q accuracy margin | On the echo line about 0.055 % of the 0.059 % PRD comes from rounding the output to 16 bits and about 0.015 % from the 12-bit phase of the sine table, so an echo line about 4.5 dB quieter (baseband RMS below about 440 LSB) would miss 0.1 %. The target is met on the scenario of `make flow-accuracy` only. |
 | Power floor of the flow target | The target's power floor (2^-20 of full scale) is taken as the mean \|y\|^2 per term of R0, averaged over the range average, relative to 2^30, the power of a complex sample of magnitude 2^15. |
