@@ -169,10 +169,10 @@ The burst address and length load for every burst that is ready, so only
 the issued count likewise advance in the cycle of a stop, which is harmless
 because nothing reads them until the next start loads them. The
 parser sets its CRC one cycle after a start, which is safe because the
-start's kill leaves stage 2 empty in that cycle. The unit's hold margin of
-0.5 ns puts hold buffers on the paths from ``start_i`` (see Nagoya-BF
-synthesis and timing, Layout with port drive and load), and short paths leave
-room for them.
+start's kill leaves stage 2 empty in that cycle. The unit's large hold
+margin puts hold buffers on the paths from ``start_i`` (see Nagoya-BF
+synthesis and timing, Unit floorplans), and short paths leave room for
+them.
 
 Delays and windows
 ------------------
