@@ -584,12 +584,12 @@ eight-core machine.
      - ``24a1a1f``
      - 159 min
    * - ``table_fetch``
-     - 16,392 and 8 macros
-     - +0.862 / +2.529
-     - -0.078 / -0.029
-     - missed (hold)
-     - ``24a1a1f``
-     - 60 min
+     - 17,337 and 8 macros
+     - +0.769 / +2.286
+     - +0.576 / +0.192
+     - met
+     - ``a3ab7b9``
+     - 53 min
 
 Detailed routing of the interpolator went from 23,050 violations after the
 initial route to 11,192 and 10,316 in the first two optimization iterations,
@@ -597,10 +597,10 @@ initial route to 11,192 and 10,316 in the first two optimization iterations,
 15,133 to 7,482, 6,577, 343, 3 and none. The
 table fetch at a hold margin of 0.5 ns met setup (+0.862 ns slow, +2.529 ns
 fast) but missed hold at its macro inputs after routing, -0.078 ns at the
-slow corner and -0.029 ns at the fast one (``24a1a1f``, 16,392 cells and 8
-macros, 60 min), where global routing had estimated +0.500 ns. The worst
-path runs from ``bound1_row_data_q`` to ``A_DIN`` of a boundary macro, whose
-library hold time is 0.99 ns.
+slow corner and -0.029 ns at the fast one (``24a1a1f``), where global routing
+had estimated +0.500 ns. That path runs from ``bound1_row_data_q`` to
+``A_DIN`` of a boundary macro, whose library hold time is 0.99 ns. Its margin
+is 0.7 ns since.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~

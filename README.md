@@ -56,9 +56,8 @@ the plan and the accuracy study are in `doc/`.
 
 The receive beamformer is feature complete, and every target has been
 measured with the make target named in the results below. It is not released,
-because `make pnr` does not pass yet: the table fetch misses hold at its macro
-inputs and line control has not been laid out on its current RTL (see Layout
-in the known issues). The product-size synthesis met 96 MHz and the
+because `make pnr` does not pass yet: line control has not been laid out on
+its current RTL (see Layout in the known issues). The product-size synthesis met 96 MHz and the
 gate-level check passed on commit `a4011f8`, and neither has run since several
 units changed for layout timing (see Measured results). No known
 issue is a hang or a line whose data is wrong without a flag. The one listed
@@ -255,7 +254,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,136 cells, every net routed, no DRC violation, setup +1.830 ns (slow) and +2.817 ns (fast), hold +0.393 ns (slow) and +0.157 ns (fast) at 96 MHz, on commit `29204d7` | `make pnr UNIT=stream_out` |
 | Layout, ingest (2 channels) | 2,728 cells, every net routed, no DRC violation, setup +1.306 ns (slow) and +2.805 ns (fast), hold +0.447 ns (slow) and +0.178 ns (fast), on commit `29204d7` | `make pnr UNIT=ingest` |
-| Layout, table fetch (16 channels, 2 beams, 8 macros) | missed, see Layout in the known issues. Latest run: 16,392 cells, every net routed, no DRC violation, setup +0.862 ns (slow) and +2.529 ns (fast), hold -0.078 ns (slow) and -0.029 ns (fast) at the macro inputs, on commit `24a1a1f` | `make pnr UNIT=table_fetch` |
+| Layout, table fetch (16 channels, 2 beams, 8 macros) | 17,337 cells, every net routed, no DRC violation, setup +0.769 ns (slow) and +2.286 ns (fast), hold +0.576 ns (slow) and +0.192 ns (fast), on commit `a3ab7b9` | `make pnr UNIT=table_fetch` |
 | Layout, line control (2 channels, 2 beams) | not laid out on the current RTL, see Layout in the known issues | `make pnr UNIT=line_ctrl` |
 | Layout, register file (2 channels) | 21,118 cells, every net routed, no DRC violation, setup +0.651 ns (slow) and +2.368 ns (fast), hold +0.368 ns (slow) and +0.139 ns (fast), on commit `801b1b7` | `make pnr UNIT=regs` |
 | Layout, interpolator (2 channels, 2 beams) | 31,839 cells, every net routed, no DRC violation, setup +0.420 ns (slow) and +2.861 ns (fast), hold +0.371 ns (slow) and +0.080 ns (fast), on commit `2451661` with the floorplan settings of main | `make pnr UNIT=interp` |
@@ -316,7 +315,7 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout | `make pnr` fails for the receive beamformer. Seven of its nine units pass to the end of the flow (see Measured results and `doc/synthesis.rst`). The table fetch misses hold at the data inputs of its SRAM macros: on `24a1a1f`, with a hold margin of 0.5 ns and 0.3 ns of setup kept in repair, global routing estimated +0.500 ns of hold, and after detailed routing the worst macro input had -0.078 ns at the slow corner (-0.029 ns fast), because the clock reaches the macros later than estimated and nothing repairs hold after routing. Setup passes (+0.862 ns). A run with a margin of 0.7 ns was started on `a3ab7b9`, and its result is not in this table. Line control has not been laid out since its fetch cycle was worked out with and without a fetch result (`3adca65`), and no run of it has finished detailed routing. At floorplan the path from `tf_result_i` into `fetch_ptr_q`, which missed by -0.78 ns after global routing in its last run, now has +4.58 ns, and the worst path of the unit +1.99 ns. |
+| Layout | `make pnr` fails for the receive beamformer, because line control has not been laid out since its fetch cycle was worked out with and without a fetch result (`3adca65`), and no run of it has finished detailed routing. At floorplan the path from `tf_result_i` into `fetch_ptr_q`, which missed by -0.78 ns after global routing in its last run, now has +4.58 ns, and the worst path of the unit +1.99 ns. The other eight units pass to the end of the flow (see Measured results and `doc/synthesis.rst`). The table fetch repairs hold to a 0.7 ns margin, because after routing the clock reaches its macros later than global routing estimated: at 0.5 ns its macro inputs ended at -0.078 ns of hold (`24a1a1f`). |
 | Hold repair | Hold repair in the layout flow adds about 25 % buffers per unit, because the 0.25 ns clock uncertainty also applies to hold. |
 | Buffer writes before activation | The good verdict of the table fetch does not wait for the buffer writes. The last row write lands in the cycle before the earliest activation that line control can give, with no cycle to spare. The assertions `GoodWritesEnd` and `NoActivateWhileWriting` check it in every test, but no proof covers it (`fetch_tags` replaces the buffers by a stub), and a shorter path from result to activation in line control would break it. |
 | Port latency figures | The latencies that the specification gives from a compute period to its data beat at the port (20 cycles, 19 at 16 x 2) and to an end-of-line beat (21 and 20) were measured with a monitor outside the testbench on the RTL before the fixes of the lock start, the table deadline, the fetch pick and the reset, and no test checks them. |
