@@ -131,8 +131,14 @@ without them.
 Results
 -------
 
-``make synth-tx`` and ``make synth-flow`` ran on commit ``24a1a1f`` with two
-threads each, beside two layouts. Both meet setup at the slow corner.
+``make synth-rx``, ``make synth-tx`` and ``make synth-flow`` ran on commit
+``24a1a1f`` with two threads each, beside two layouts, and all three meet
+setup at the slow corner. The receive beamformer at 64 channels and 4 beams
+has 1,990,826 cells after fanout repair and +2.342 ns of setup slack with no
+failing endpoint (the worst path runs from ``penable_i`` to ``prdata_o``),
+after 1,131 s of synthesis and about two hours in all. Line control changed
+after that run (``3adca65``). The table below gives the other two blocks,
+and the receive figures further down are from ``a4011f8``.
 
 .. list-table::
    :header-rows: 1

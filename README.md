@@ -57,9 +57,10 @@ the plan and the accuracy study are in `doc/`.
 The receive beamformer is feature complete, and every target has been
 measured with the make target named in the results below. It is not released,
 because `make pnr` does not pass yet: line control has not been laid out on
-its current RTL (see Layout in the known issues). The product-size synthesis met 96 MHz and the
-gate-level check passed on commit `a4011f8`, and neither has run since several
-units changed for layout timing (see Measured results). No known
+its current RTL (see Layout in the known issues). The product-size synthesis met 96 MHz on commit
+`24a1a1f`, before the last line control change. The gate-level check passed
+on commit `a4011f8` and has not run since several units changed for layout
+timing (see Measured results). No known
 issue is a hang or a line whose data is wrong without a flag. The one listed
 way to lose end-of-line beats with no gap in the line numbers is a stream
 stall across more than 2^24 - 1 line ends that loses a multiple of 65,536 of
@@ -249,7 +250,7 @@ of the CI targets come from runs of those targets on the tree as merged.
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the array axis | 16.4 % and 5.39 % PRD (target 1 %, missed) | `make accuracy` |
 | Accuracy, lines steered at -20 and +20 degrees, scatterers on the steered axis | 0.705 % and 0.710 % PRD | `make accuracy` |
 | Delay accuracy | worst stair-step error 0.21875 sample, limit 0.21875 (bound 3/16 plus 1/32) | `make delays` |
-| Synthesis, product size (64 channels, 4 beams) | 1,989,256 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.051 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,943 s for synthesis and 98 min with timing on a machine running five layouts beside it, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis. The constraints then had no port drive or load | `make synth` |
+| Synthesis, product size (64 channels, 4 beams) | 1,990,826 cells after fanout repair, 29.3 mm2 of cells plus 9.0 mm2 of SRAM (80 macros), setup slack +2.342 ns at the slow corner at 96 MHz, 0 failing endpoints (worst path `penable_i` to `prdata_o`), 1,131 s for synthesis and about 2 hours with timing at two threads beside two layouts, on commit `24a1a1f`, before the line control change of `3adca65`. Hold is -0.503 ns at the fast corner before clock tree synthesis | `make synth-rx` |
 | Synthesis, reduced build (16 channels, 2 beams) | 317,401 cells after fanout repair, 5.03 mm2 of cells plus 2.23 mm2 of SRAM, setup slack +2.395 ns at the slow corner at 96 MHz, 0 failing endpoints, 1,422 s for synthesis and 38 min with timing on a machine loaded about twofold, on commit `a4011f8`, before the register file, line control, table fetch reader and reset retiming changes of `86772a8`, `7082c3c`, `13abafe` and `36256b8`. Hold is -0.503 ns at the fast corner before clock tree synthesis. The constraints then had no port drive or load | `make synth NBF_NCH=16 NBF_NBEAM=2` |
 | Gate-level check of the reduced netlist | reset from X in Icarus: every control output known at all 215 checks, ID reads 0x4E42_4631. Scoreboard tests `clean_b2` and `clean_b1` on the netlist in Verilator: 2 lines and 768 beats each, all match. Netlist of commit `a4011f8`, 14 min | `make gls` |
 | Layout, stream output | 22,136 cells, every net routed, no DRC violation, setup +1.830 ns (slow) and +2.817 ns (fast), hold +0.393 ns (slow) and +0.157 ns (fast) at 96 MHz, on commit `29204d7` | `make pnr UNIT=stream_out` |
