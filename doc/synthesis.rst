@@ -575,6 +575,13 @@ eight-core machine.
      - met
      - ``2451661``
      - 168 min
+   * - ``flow_framer``
+     - 7,148
+     - +0.541 / +2.487
+     - +0.385 / +0.139
+     - met
+     - ``a3ab7b9``
+     - 45 min
    * - ``regs``
      - 21,118
      - +0.651 / +2.368
@@ -611,20 +618,20 @@ is 0.7 ns since.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-Line control and the seven processor units have not been laid out on the RTL
-of main, and ``make pnr`` fails for them until they are. No run of line
+Line control and six of the processor units have not been laid out on the
+RTL of main, and ``make pnr`` fails for them until they are. No run of line
 control has finished detailed routing. Its fetch cycle is now worked out with
 and without a fetch result and the result's tag match only selects
 (``3adca65``). At floorplan, after fanout repair, the path from
 ``tf_result_i`` into ``fetch_ptr_q`` has +4.58 ns, against +1.05 ns before,
 and the worst path of the unit runs from ``period_i`` into ``cut_q``
-(+1.99 ns). The processor units have been run to floorplan only (see below).
+(+1.99 ns). The processor units but the framer have been run to floorplan
+only (see below).
 
 Processor units at floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seven processor units have so far been run to the end of floorplan only,
-with ``NBF_PNR_CORES=2 syn/pnr.sh <unit> floorplan``, two at a time on the
+The seven processor units were run to the end of floorplan first, with ``NBF_PNR_CORES=2 syn/pnr.sh <unit> floorplan``, two at a time on the
 shared machine. The autocorrelator ran on ``09430fc``, the estimator on
 ``2571ed1`` (with its entry registers) and the other units on ``3b5c27d``,
 whose RTL and settings for them are the same. The cells are those of the

@@ -305,6 +305,7 @@ port drive and load of `syn/constraint.sdc`.
 | Flow accuracy on moving scatterers with noise, ensembles of 8 and 16, each wall filter, range average 1 and 4 | worst phase error of R1 0.0000278 turn (target 2^-10 = 0.000977), worst error of log2 R0 0.0231 (target 1/16) and of log2 \|R1\| 0.0222, over 12 settings and the estimates above 2^-20 of full scale | `make flow-accuracy` |
 | Pairing with the receive beamformer (16 channels, 2 beams into 2 beams) | 13 runs: I/Q frames, packets with an ensemble of 4, a damaged member, output backpressure, a reset of the processor alone and of the receive block alone inside a line with `rst_ni` falling between clock edges, and a planted-error run that must fail. Every output line maps to its receive line, with the number, flags and beat count the specification gives (except across the processor's own reset, where the model alone checks), every output beat matches the model, and no output of either block that the other or an APB master samples changes between clock edges, with `rst_ni` asserted in mid-period in the reset runs. No reset-domain check was run | `make test-flow-pair` |
 | Mutants, all 30 rows | 26 killed, 2 proved equivalent by eqy (f01, f20), 2 waived with reasons (f05, f18) | `make mutants` |
+| Layout, framer (1 beam) | 7,148 cells, every net routed, no DRC violation, setup +0.541 ns (slow) and +2.487 ns (fast), hold +0.385 ns (slow) and +0.139 ns (fast), on commit `a3ab7b9` | `make pnr UNIT=flow_framer` |
 | Synthesis, 4 beams | 215,981 cells after fanout repair, 3.37 mm2 of cells plus 2.40 mm2 of SRAM (16 macros of 512 x 64), setup slack +1.504 ns at the slow corner at 96 MHz, 0 failing endpoints, worst paths from the decimator's tail flag into its accumulators at 35 cell levels, 1,276 s for synthesis, on commit `24a1a1f`. Hold is -0.462 ns at the fast corner before clock tree synthesis | `make synth-flow` |
 
 The figures of the CI targets are from `.ci/run` on commit `712e665`, and the
@@ -356,7 +357,7 @@ accuracy figures from `make flow-accuracy` on commit `6924700`.
 
 | Item | Reason |
 | --- | --- |
-| Layout, coverage, proofs and gate-level check | None of the seven layout units has been laid out, so `make pnr` fails for the block. They ran to floorplan only, with the figures in `doc/synthesis.rst`. The block has not been through `make coverage`, `make formal` or `make gls`. Its invariants are concurrent assertions in the RTL, run in every test: the credit rule (`PushWasOwed`, `CreditsCoverFifo`, `OweBounded`), the hazard rule (`NoReadInFlight`, `NoPortCollision`, `StartOnEmptyPipeline`), no overflow of the output FIFO or the I/Q delay (`NoFifoOverflow`, `NoQueueOverflow`) the fixed unit latencies, and at the top that no output line leaves without its processed input line or packet, none is lost by the time the block is idle and no more are in flight than the output FIFO can hold (`NoLineWithoutInput`, `NoLineLostAtIdle`, `LinesInFlightBounded`). The order of the output lines is checked by the scoreboard, not by an assertion. |
+| Layout, coverage, proofs and gate-level check | Of the seven layout units only the framer has been laid out (it passes), so `make pnr` fails for the block. The other six ran to floorplan only, with the figures in `doc/synthesis.rst`. The block has not been through `make coverage`, `make formal` or `make gls`. Its invariants are concurrent assertions in the RTL, run in every test: the credit rule (`PushWasOwed`, `CreditsCoverFifo`, `OweBounded`), the hazard rule (`NoReadInFlight`, `NoPortCollision`, `StartOnEmptyPipeline`), no overflow of the output FIFO or the I/Q delay (`NoFifoOverflow`, `NoQueueOverflow`) the fixed unit latencies, and at the top that no output line leaves without its processed input line or packet, none is lost by the time the block is idle and no more are in flight than the output FIFO can hold (`NoLineWithoutInput`, `NoLineLostAtIdle`, `LinesInFlightBounded`). The order of the output lines is checked by the scoreboard, not by an assertion. |
 | Input hold with lines faster than the receive beamformer's | At four beams and D = 2, short I/Q lines sent at one beat per cycle right behind a flow line (`f4_order` seed 41) are held 2,204 cycles in all, against 1,580 for an ideal 8-beat input FIFO taking one beat every 2 cycles, because the beats owed for the 36-cycle I/Q delay and the line tails fill the credit count. With the receive beamformer's timing (`throughput`) and at 1 or 2 beams the input is held exactly as the ideal FIFO is. The specification does not state a bound for this case. |
 | I/Q accuracy margin | On the echo line about 0.055 % of the 0.059 % PRD comes from rounding the output to 16 bits and about 0.015 % from the 12-bit phase of the sine table, so an echo line about 4.5 dB quieter (baseband RMS below about 440 LSB) would miss 0.1 %. The target is met on the scenario of `make flow-accuracy` only. |
 | Power floor of the flow target | The target's power floor (2^-20 of full scale) is taken as the mean \|y\|^2 per term of R0, averaged over the range average, relative to 2^30, the power of a complex sample of magnitude 2^15. |
