@@ -721,8 +721,10 @@ first retirement after a commit in period ``c`` falls at ``c + WATCHDOG - 1``.
 When it reaches ``WATCHDOG`` (0 disables it), the pending line is retired: it
 takes the next line number and table index, its table is discarded, it gets
 ``MISSING_TRIGGER`` and its end-of-line beat, and the next table's fetch
-starts. A ``WATCHDOG`` written below the count already reached retires the
-pending line in the next period that allows a retirement.
+starts. A trigger in the sample period in which a retirement falls due takes
+the pending line, and that period retires nothing. A ``WATCHDOG`` written
+below the count already reached retires the pending line in the next period
+that allows a retirement.
 
 A line whose table was rejected by the time of its retirement also keeps that
 table's flags (``TABLE_CRC``, ``TABLE_AXI``, ``TABLE_FORMAT``). A table that is
